@@ -1,0 +1,61 @@
+# Massa-SVD build, lint, elaboration and tests
+SHELL := /bin/bash
+.DEFAULT_GOAL := help
+
+BUILDS := default k8 k16 m32 m64
+CHECKERS := $(sort $(wildcard rtl/*/msv_*_chk.sv))
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+export TMPDIR ?= /tmp
+
+.PHONY: help lint lint-verilator lint-slang elab test test-quick mutants clean \
+        $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+        $(addprefix elab-,$(BUILDS))
+
+help:
+	@echo "make lint    Verilator -Wall and slang on every shipped build"
+	@echo "make elab    Yosys elaboration checks (latches, loops, drivers)"
+	@echo "make test    unit, model and top-level regression"
+	@echo "make synth UNIT=<module>   ASAP7 synthesis of one unit"
+	@echo "make mutants run the mutant table against its tests"
+
+# Lint
+lint: lint-verilator lint-slang
+
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+
+lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP --top-module msv_top -f rtl/builds/msv_$*.f \
+	  rtl/msv_lint_waivers.vlt $(CHECKERS)
+
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-slang-%:
+	$(SLANG) -q --top msv_top -f rtl/builds/msv_$*.f $(CHECKERS)
+
+# Elaboration
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p build/elab
+	$(YOSYS) -q -l build/elab/$*.log -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; \
+	  hierarchy -check -top msv_top; proc; flatten; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# Tests
+test:
+	python3 dv/regress.py
+
+test-quick:
+	python3 dv/regress.py --quick
+
+mutants:
+	python3 dv/mutants/run_mutants.py
+
+clean:
+	rm -rf build
+
+-include dv/*/rules.mk
+-include syn/rules.mk

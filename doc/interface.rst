@@ -1,0 +1,769 @@
+Interface
+=========
+
+Massa-SVD is one block, ``msv_top``, with one clock, one reset, an APB4 slave
+for its registers, an AXI4 master for all memory traffic, a 64-bit timebase
+input with a slot strobe, and one interrupt line. Firmware writes job
+descriptors into rings in memory and rings a doorbell. The block fetches the
+descriptors, reads each channel H into its channel buffer, runs the job on
+its release cycle, writes the requested results back and posts a completion
+record into the ring's completion ring.
+
+This page specifies everything that is seen at the ports and registers. The
+schedule table is in ``doc/schedule.rst`` and the arithmetic in
+``doc/numerics.rst`` and the stage listings.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``clk``
+     - 1
+     - in
+     - Clock, 333 MHz in the reference flow
+   * - ``rst_n``
+     - 1
+     - in
+     - Asynchronous active-low reset, released synchronously inside
+   * - ``apb_paddr``
+     - 12
+     - in
+     - APB4 address (byte address, registers are 32-bit aligned)
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - 1
+     - in
+     - APB4 control
+   * - ``apb_pwdata``
+     - 32
+     - in
+     - APB4 write data
+   * - ``apb_pstrb``
+     - 4
+     - in
+     - APB4 write strobes, ignored (every write writes all 32 bits)
+   * - ``apb_pprot``
+     - 3
+     - in
+     - APB4 protection, ignored
+   * - ``apb_prdata``
+     - 32
+     - out
+     - APB4 read data
+   * - ``apb_pready``
+     - 1
+     - out
+     - APB4 ready
+   * - ``apb_pslverr``
+     - 1
+     - out
+     - APB4 error, for an access to an unmapped address
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``
+     - see below
+     - 
+     - AXI4 write channels
+   * - ``axi_ar*``, ``axi_r*``
+     - see below
+     - 
+     - AXI4 read channels
+   * - ``timebase``
+     - 64
+     - in
+     - Timebase, expected to advance by one every cycle
+   * - ``slot_strobe``
+     - 1
+     - in
+     - One-cycle pulse at the start of every slot
+   * - ``irq``
+     - 1
+     - out
+     - Level interrupt, high while any enabled interrupt status bit is set
+
+The AXI4 master has 4-bit IDs, 64-bit addresses and 256-bit data, with
+every signal of AXI4 (``axi_awid``, ``axi_awaddr``, ``axi_awlen``,
+``axi_awsize``, ``axi_awburst``, ``axi_awlock``, ``axi_awcache``,
+``axi_awprot``, ``axi_awqos``, ``axi_awvalid``, ``axi_awready``,
+``axi_wdata``, ``axi_wstrb``, ``axi_wlast``, ``axi_wvalid``,
+``axi_wready``, ``axi_bid``, ``axi_bresp``, ``axi_bvalid``, ``axi_bready``
+and the same for AR and R).
+
+Clock and reset
+---------------
+
+There is one clock domain. The timebase and the slot strobe are
+synchronous to ``clk``. ``rst_n`` resets the whole block, and it is also
+the reset of the APB and AXI ports, so the interconnect and the memory
+behind the AXI port must be reset together with the block, as AXI requires
+of a shared ARESETn. A reset aborts every job and every transfer without a
+record.
+
+The reset is released through a two-flop synchronizer, so the block leaves
+reset two cycles after ``rst_n`` rises. While the internal reset is
+asserted, ``apb_pready`` is low and every AXI VALID and READY output is
+low. An APB access that starts in the first cycle after ``rst_n`` rises
+therefore waits until the block is out of reset and then completes
+normally. No port accepts a transfer while the logic behind it is in
+reset.
+
+After reset every ring is disabled, every register holds the reset value
+in the register table, and no job is admitted or in flight.
+
+APB4 slave
+----------
+
+Every access completes in its access phase with ``apb_pready`` high (no
+wait states), except while the internal reset is asserted. Reads of
+reserved bits return zero and writes to them are ignored. An access to an
+address outside the map below completes with ``apb_pslverr`` high, reads
+zero and changes nothing. A write to a read-only register is ignored
+without an error.
+
+AXI4 master
+-----------
+
+Every burst is INCR with ``axsize`` 5 (32 bytes a beat), ``axlock`` 0,
+``axcache`` 0b0011, ``axprot`` 0b000 and ``axqos`` 0. No burst crosses a
+4 KB boundary. All addresses are multiples of 32 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - ID
+     - Bursts
+   * - Descriptor fetch
+     - AR ID 0
+     - One 2-beat burst at ``DRING_BASE + 64 × head``
+   * - Channel read (prefetch)
+     - AR ID 1
+     - One burst of ⌈K/8⌉ beats per row, at ``in_addr + m × in_stride``,
+       split in two where the row crosses a 4 KB boundary
+   * - Exports and records
+     - AW ID 0
+     - Bursts of at most 16 beats
+
+At most 16 read bursts are outstanding. Responses of one ID return in
+order as AXI requires, and the block relies on it. The block always
+accepts read data and write responses (``axi_rready`` and ``axi_bready``
+are high outside reset). Write data of a burst follows its address in
+order, with no interleaving. WSTRB is low for bytes of a beat that lie
+beyond the end of an export (padding is not written). A response other
+than OKAY is a bus error.
+
+Registers
+---------
+
+The register map has a global block at 0x000 and four ring blocks at
+0x100, 0x140, 0x180 and 0x1C0 (ring r at ``0x100 + 0x40 × r``). The C
+header ``sw/msv_regs.h`` gives the same map.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D535644
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - K_MAX in bits 7:0, M_MAX in 15:8, LANES in 23:16, version 1 in 31:24
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x1
+     - Bit 0 IDLE (no job taken, admitted or in flight), bits 7:4 HALTED
+       of rings 0 to 3
+   * - 0x010
+     - ADMIT_WINDOW
+     - RW
+     - 8192
+     - A head becomes eligible when its release is at most this many
+       cycles ahead
+   * - 0x014
+     - PREFETCH_ALLOW
+     - RW
+     - 1024
+     - Cycles reserved for the channel prefetch before the release
+   * - 0x018
+     - WRITE_ALLOW
+     - RW
+     - 256
+     - Write-latency allowance added to every export drain bound
+   * - 0x01C
+     - TRUNC_FRAC
+     - RW
+     - 0
+     - FP32 truncation fraction of σ_max, captured by each job at admission
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt status, see below
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Interrupt enables, same bits
+   * - 0x028
+     - TIMEBASE_LO
+     - RO
+     - 
+     - Timebase bits 31:0. The read latches bits 63:32 for TIMEBASE_HI
+   * - 0x02C
+     - TIMEBASE_HI
+     - RO
+     - 0
+     - Timebase bits 63:32 latched by the last TIMEBASE_LO read
+   * - 0x030
+     - SLOT_COUNT
+     - RO
+     - 0
+     - Number of slot strobes since reset
+   * - 0x038, 0x03C
+     - SLOT_TIME_LO, HI
+     - RO
+     - 0
+     - Timebase at the latest slot strobe, corrected by every later jump
+   * - 0x040, 0x044
+     - TBJUMP_OLD_LO, HI
+     - RO
+     - 0
+     - Expected timebase value at the latest discontinuity
+   * - 0x048, 0x04C
+     - TBJUMP_NEW_LO, HI
+     - RO
+     - 0
+     - Timebase value seen at the latest discontinuity
+   * - 0x050, 0x054
+     - BUSERR_ADDR_LO, HI
+     - RO
+     - 0
+     - Burst address of the latest bus error
+   * - 0x058
+     - BUSERR_INFO
+     - RO
+     - 0
+     - Latest bus error: source in bits 1:0 (0 descriptor read, 1 channel
+       read, 2 export write, 3 record write), ring in 3:2, response in
+       5:4, bit 31 set once any error was captured
+   * - 0x060
+     - CNT_JOBS
+     - RC
+     - 0
+     - Jobs that started and retired
+   * - 0x064
+     - CNT_DEADLINE_MISS
+     - RC
+     - 0
+     - Records with DEADLINE_MISS
+   * - 0x068
+     - CNT_RELEASE_CONFLICT
+     - RC
+     - 0
+     - Records with RELEASE_CONFLICT or LATE_INPUT
+   * - 0x06C
+     - CNT_DEFLATIONS
+     - RC
+     - 0
+     - Sum of the deflation counts of the jobs that ran
+   * - 0x070
+     - CNT_TRUNCATIONS
+     - RC
+     - 0
+     - Sum over the jobs that ran of T minus the kept rank
+
+RC counters are 32 bits, wrap at 2^32 and are cleared by a write of any
+value. An event in the same cycle as the clear is counted after the clear,
+so no event is lost.
+
+.. list-table:: Ring registers (offset from the ring block)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00, 0x04
+     - DRING_BASE_LO, HI
+     - RW
+     - 0
+     - Descriptor ring base, 64-byte aligned (bits 5:0 read zero)
+   * - 0x08
+     - DRING_SIZE
+     - RW
+     - 0
+     - Entries in the descriptor ring, 2 to 65535
+   * - 0x0C
+     - DRING_HEAD
+     - RW
+     - 0
+     - Index of the next descriptor the block takes
+   * - 0x10
+     - DRING_TAIL
+     - RW
+     - 0
+     - Doorbell. Index one past the last descriptor written by software
+   * - 0x14, 0x18
+     - CRING_BASE_LO, HI
+     - RW
+     - 0
+     - Completion ring base, 64-byte aligned
+   * - 0x1C
+     - CRING_SIZE
+     - RW
+     - 0
+     - Entries in the completion ring, 2 to 65535
+   * - 0x20
+     - CRING_HEAD
+     - RW
+     - 0
+     - Index of the next record the block writes
+   * - 0x24
+     - CRING_TAIL
+     - RW
+     - 0
+     - Index of the next record software will read
+   * - 0x28
+     - RING_CTRL
+     - RW
+     - 0
+     - Bit 0 ENABLE
+   * - 0x2C
+     - RING_STATUS
+     - RO
+     - 0
+     - Bit 0 HALTED, bits 7:4 error (1 descriptor bus error, 2 malformed
+       descriptor), bit 8 PHASE (phase of the next record)
+
+While a ring is enabled, only writes to DRING_TAIL, CRING_TAIL and
+RING_CTRL take effect, and writes to its other registers are ignored. While
+it is disabled, every RW register of the ring can be written. Clearing
+ENABLE stops the ring from taking new descriptors. Jobs already taken still
+run and post their records. Setting ENABLE clears HALTED and the error,
+sets the phase to 1 and starts fetching at DRING_HEAD.
+
+Interrupts
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - JOB_DONE
+     - A record has been written (its write response arrived)
+   * - 1
+     - DEADLINE_MISS
+     - A record carries DEADLINE_MISS
+   * - 2
+     - RELEASE_CONFLICT
+     - A record carries RELEASE_CONFLICT or LATE_INPUT
+   * - 3
+     - PARAM_ERROR
+     - A record carries PARAM_ERROR
+   * - 4
+     - RING_HALT
+     - A ring halted
+   * - 5
+     - BUS_ERROR
+     - Any AXI response other than OKAY
+   * - 6
+     - RECORD_LOST
+     - A record write failed
+   * - 7
+     - TIMEBASE_JUMP
+     - The timebase did not advance by exactly one
+
+``irq`` is registered and is high while ``IRQ_STATUS & IRQ_ENABLE`` is
+non-zero. An event that sets a bit in the same cycle as a write of 1 that
+clears it leaves the bit set.
+
+Rings
+-----
+
+Each ring r has a descriptor ring and a completion ring in memory. Ring 0
+has the highest priority. Software writes descriptors at DRING_TAIL and
+then advances DRING_TAIL, modulo DRING_SIZE. The ring is empty when
+DRING_HEAD equals DRING_TAIL. The block writes records at CRING_HEAD, and
+software reads them and advances CRING_TAIL. The completion ring holds at
+most CRING_SIZE − 1 records.
+
+The block holds the next descriptor of every enabled, non-empty ring in a
+head register. It fetches a descriptor only when it can also reserve a job
+slot (eight in all) and a place in the ring's completion ring, counting
+unread records and records of jobs already taken. A ring that cannot
+reserve them waits without blocking the other rings. DRING_HEAD advances
+when the descriptor is taken into the head register, so every descriptor
+that the block takes produces exactly one record, in the order taken.
+
+A head register is refilled in ring priority order. A doorbell write that
+meets a refill of the same ring is seen by the next fetch decision, so the
+order of the two is free and no descriptor is lost or read twice.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes, eight little-endian 64-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 31:0
+     - tag
+     - Copied into the record
+   * - 0
+     - 39:32
+     - m
+     - Antennas M
+   * - 0
+     - 47:40
+     - k
+     - Layers K
+   * - 0
+     - 55:48
+     - t
+     - Rank T of the results
+   * - 0
+     - 60:56
+     - iters
+     - Secular iterations per merge level
+   * - 1
+     - 3:0
+     - out_mask
+     - Bit 0 SIGMA, bit 1 V, bit 2 U, bit 3 GRAM
+   * - 1
+     - 4
+     - u_int16
+     - U export as block-scaled int16 instead of FP32
+   * - 1
+     - 5
+     - slot_rel
+     - Release is an offset from the start of slot ``slot_id``
+   * - 1
+     - 15:8
+     - slot_id
+     - Low 8 bits of the slot number, when slot_rel is set
+   * - 1
+     - 63:32
+     - deadline
+     - Deadline in cycles after the release, 0 for none
+   * - 2
+     - 63:0
+     - release
+     - Release timebase value, or offset from the slot time
+   * - 3
+     - 63:0
+     - in_addr
+     - Address of row 0 of H
+   * - 4
+     - 31:0
+     - in_stride
+     - Bytes from one row of H to the next
+   * - 4
+     - 63:32
+     - u_stride
+     - Bytes from one U column to the next
+   * - 5
+     - 63:0
+     - sv_addr
+     - Σ and V export address
+   * - 6
+     - 63:0
+     - u_addr
+     - U export address
+   * - 7
+     - 63:0
+     - gram_addr
+     - Gram export address
+
+Every other bit is reserved and must be zero. A descriptor with a
+reserved bit set is malformed. H is M rows of K complex int16 samples,
+each sample the real part in its low 16 bits and the imaginary part in its
+high 16 bits.
+
+A job is valid when 1 ≤ K ≤ K_MAX, K ≤ M ≤ M_MAX, 1 ≤ T ≤ K,
+1 ≤ iters ≤ 31, ``in_addr``, ``in_stride`` and every address of a
+requested export are multiples of 32, and ``u_stride`` is a multiple of 32
+that is at least the U column size when U is requested. Anything else is a
+parameter error.
+
+Job life cycle
+--------------
+
+A job is fetched, selected, admitted, prefetched, released and retired.
+
+Selection
+  A head is eligible once its release is known and lies at most
+  ADMIT_WINDOW cycles ahead of the timebase. An absolute release is known
+  at once. A slot-relative release is known when the slot it names has
+  begun: with ``d = (slot_id − SLOT_COUNT) mod 256``, the slot is the
+  current one when d = 0 (release = SLOT_TIME + offset), a future one when
+  1 ≤ d ≤ 127 (the head waits), and a past one when d ≥ 128 (the job is
+  rejected with RELEASE_CONFLICT). Among the eligible heads the one with
+  the earliest release is the candidate, ties going to the lower ring
+  number. The candidate is rejected with RELEASE_CONFLICT if admitting it
+  would leave any higher-priority head whose release is known, eligible or
+  not, unadmissible. While a higher-priority ring is enabled and its head
+  register is being refilled, lower rings are not selected.
+
+Admission
+  The parameters are checked first (PARAM_ERROR). The schedule table then
+  gives the start of every stage: stage 1 starts at the release R, and
+  stage s+1 starts when stage s finishes. The job is admitted only if all
+  of these hold, and is otherwise rejected with RELEASE_CONFLICT:
+
+  * R is at least PREFETCH_ALLOW + 32 cycles ahead of the current cycle.
+  * Every stage starts no earlier than the finish of the previous admitted
+    job in that stage. For stage 3 this is the previous job on the same
+    D&C engine. Engines alternate in admission order.
+  * The job's channel granules are all free by R − PREFETCH_ALLOW. A job
+    takes the next ⌈M / (M_MAX/4)⌉ granules of the ring of eight, in
+    admission order, and frees them at its scheduled stage 5 finish.
+  * Every export bank the job needs is free at the start of its producer
+    (stage 1 for GRAM, stage 4 for SIGMA and V, stage 5 for U). The bank is
+    the low bit of the admission sequence number.
+
+  An admitted job reserves every stage and engine up to its scheduled
+  finish there, its granules, and each export bank it requests from the
+  producer's start to the producer's finish plus the drain bound
+  ``D = 112 × ⌈B/16⌉ + WRITE_ALLOW``, where B is the export's beat count.
+  Reservations are kept on an internal cycle counter, not on the
+  timebase.
+
+Prefetch
+  The channel read of an admitted job starts as soon as its granules are
+  free. Rows are read in order, at most 16 bursts outstanding over all
+  reads.
+
+Release
+  The job starts stage 1 in the cycle in which the timebase equals R,
+  unless H has not fully landed (LATE_INPUT) or a read of H returned an
+  error (INPUT_BUS_ERROR). A job that does not start has its unissued rows
+  cancelled, and it retires only after every issued read has returned.
+
+Retire
+  A job that ran retires when stage 5 has finished it and every requested
+  export has all its write responses. Records are written in admission
+  order over all rings, each to its own ring's completion ring, and
+  CRING_HEAD advances when the record's write response arrives. Software
+  that sees the head advance therefore sees the record and the exports.
+
+Exports
+-------
+
+An export is written as soon as its producing stage finishes: the Gram
+matrix after stage 1, Σ and V after stage 4, U after stage 5. The write
+port serves the ready exports and the records round-robin, one burst of at
+most 16 beats at a time, so a small export never waits for the whole of a
+large one. If an export is still being written when its bank's reservation
+ends, because memory was slower than the drain bound, it stops before any
+beat carries data of a newer job (the remaining beats of an issued burst
+are written with WSTRB low) and its record carries WRITE_OVERRUN.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Export
+     - Address of entry
+     - Beats
+   * - GRAM
+     - ``gram_addr + 8 × (r·K − r(r−1)/2 + c − r)`` for B[r][c], r ≤ c
+     - ⌈K(K+1)/8⌉
+   * - SIGMA
+     - ``sv_addr + 8 × t``: σ_t, then 1/σ_t at +4
+     - ⌈T/4⌉
+   * - V
+     - ``sv_addr + 256 + 32·⌈K/4⌉·t + 8 × k`` for V[k][t]
+     - T × ⌈K/4⌉
+   * - U, FP32
+     - ``u_addr + u_stride × t + 8 × m`` for U[m][t]
+     - T × ⌈M/4⌉
+   * - U, int16
+     - ``u_addr + 32 + u_stride × t + 4 × m``, and the shift s_t as a
+       signed byte at ``u_addr + t``
+     - 1 + T × ⌈M/8⌉
+
+Complex FP32 entries are the real part then the imaginary part. An int16
+U entry is the complex sample ``round(U[m][t] × 2^s_t)``. The columns of
+U and V are the singular vectors in descending order of σ. A truncated
+singular value is written as zero with 1/σ zero, its V column is kept and
+its U column is zero.
+
+Completion record
+-----------------
+
+A record is 64 bytes, eight little-endian 64-bit words, at
+``CRING_BASE + 64 × CRING_HEAD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Description
+   * - 0
+     - 31:0
+     - tag
+     - From the descriptor
+   * - 0
+     - 33:32
+     - ring
+     - Ring of the descriptor
+   * - 0
+     - 43:40
+     - outcome
+     - See the outcome table
+   * - 0
+     - 51:48
+     - flags
+     - Bit 0 DEADLINE_MISS, 1 WRITE_BUS_ERROR, 2 WRITE_OVERRUN,
+       3 TIMEBASE_JUMP
+   * - 0
+     - 63
+     - phase
+     - Completion ring phase, 1 on the first pass after enable, toggled at
+       every wrap
+   * - 1
+     - 63:0
+     - start_time
+     - Timebase in the cycle stage 1 started, 0 if the job did not run
+   * - 2
+     - 63:0
+     - finish_time
+     - Timebase in the cycle stage 5 finished, 0 if the job did not run
+   * - 3
+     - 63:0
+     - wb_time
+     - Timebase when the last export write response arrived (equal to
+       finish_time when no export was requested), 0 if the job did not run
+   * - 4
+     - 7:0
+     - rank
+     - Singular values kept among the T, 0 if the job did not run
+   * - 4
+     - 31:16
+     - ndefl
+     - Deflations in the D&C stage, 0 if the job did not run
+   * - 5
+     - 63:0
+     - release_time
+     - Resolved release R, 0 for PARAM_ERROR
+   * - 6
+     - 63:0
+     - deadline_time
+     - R plus the deadline, 0 when there is no deadline
+
+Every other bit is zero. finish_time − start_time equals the latency of the
+schedule table for (M, K, T, iters), unless the record carries
+TIMEBASE_JUMP.
+
+Outcomes and errors
+-------------------
+
+No error stalls the compute pipeline or changes a job's latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Detected
+     - Outcome
+   * - Parameters out of range or misaligned
+     - admission
+     - Not run, outcome PARAM_ERROR (1)
+   * - Release passed or too close, a stage, engine, granule or export
+       bank not free in time, a past slot, or a conflict with a
+       higher-priority head
+     - selection, admission
+     - Not run, outcome RELEASE_CONFLICT (2), counted
+   * - H not fully landed at the release cycle
+     - release
+     - Not run, outcome LATE_INPUT (3), counted as a release conflict
+   * - Read error on H
+     - prefetch
+     - Not run, outcome INPUT_BUS_ERROR (4)
+   * - Timebase discontinuity before the job started
+     - every cycle
+     - Not run, outcome TIMEBASE_JUMP (5)
+   * - Write error on an export
+     - write-back
+     - Runs to the end, flag WRITE_BUS_ERROR
+   * - Export still draining when its bank reservation ends
+     - write-back
+     - Flag WRITE_OVERRUN, the export stops
+   * - Results not all written by R + deadline
+     - retire
+     - Flag DEADLINE_MISS, counted
+   * - Timebase discontinuity while the job was in flight
+     - every cycle
+     - Flag TIMEBASE_JUMP, the job finishes on the internal counter
+   * - Read error on a descriptor, or a malformed descriptor
+     - fetch
+     - The ring halts with its error, RING_HALT interrupt. Other rings go on
+   * - Write error on a record
+     - posting
+     - RECORD_LOST interrupt and bus error capture. The record is lost, and
+       CRING_HEAD still advances
+
+A job that does not run keeps its place in the record order, and the stage
+reservations it made stay empty. Outcome 0 is OK.
+
+Time
+----
+
+The block checks every cycle that the timebase advanced by exactly one
+since the previous cycle (the first cycle after reset is not checked). On a
+discontinuity it captures the expected and the seen values, raises
+TIMEBASE_JUMP, retires every admitted job that has not started with
+outcome TIMEBASE_JUMP in order, flags the jobs in flight, and adds the size
+of the jump to SLOT_TIME, so later slot-relative releases keep their
+distance from the strobe. Heads not yet admitted keep their descriptors,
+and their releases are resolved against the corrected values.
+
+A slot strobe increments SLOT_COUNT and captures the timebase of that cycle
+in SLOT_TIME.
+
+Concurrent events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events in one cycle
+     - Outcome
+   * - Interrupt event and a write of 1 to clear the same bit
+     - The bit stays set
+   * - Counter event and a write that clears the counter
+     - The counter holds the events of that cycle
+   * - Doorbell write and a refill of the same ring's head register
+     - Order free, the new tail is used by the next fetch decision
+   * - Record write response and a read of CRING_HEAD
+     - Order free, the head never passes a record whose response has not
+       arrived
+   * - Slot strobe and a timebase discontinuity
+     - The strobe captures the new timebase, and no correction is added
+       to that capture
+   * - Two rings with heads of equal release
+     - The lower ring number is the candidate

@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+"""Applies each row of the mutant table to a copy of the tree and runs its catching test."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WORK = os.path.join(ROOT, "build", "mutants")
+BUILD_ERROR = re.compile(r"^%Error(?!.*Assertion)|error: |Error \d+ \(build\)", re.M)
+SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
+
+
+def read_table():
+    rows = []
+    for line in open(TABLE):
+        if line.startswith("M"):
+            ident, path, number, kind, old, new, test = line.rstrip("\n").split("\t")[:7]
+            rows.append(dict(id=ident, path=path, line=int(number), kind=kind, old=old, new=new, test=test))
+    return rows
+
+
+def test_command(name):
+    for line in open(os.path.join(ROOT, "dv", "regress.list")):
+        line = line.split("#", 1)[0].strip()
+        if line and line.split(":", 1)[0].strip() == name:
+            return line.split(":", 1)[1].strip()
+    raise SystemExit("catching test %s is not in dv/regress.list" % name)
+
+
+def run_row(row, timeout):
+    copy = os.path.join(WORK, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "Makefile", "syn", "sw", "formal"):
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(copy, item), ignore=shutil.ignore_patterns("build"))
+        elif os.path.exists(source):
+            shutil.copy(source, copy)
+    target = os.path.join(copy, row["path"])
+    lines = open(target).read().split("\n")
+    if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
+        return row, "line gone", ""
+    lines[row["line"] - 1] = lines[row["line"] - 1].replace(row["old"], row["new"])
+    open(target, "w").write("\n".join(lines))
+    try:
+        result = subprocess.run(test_command(row["test"]), shell=True, cwd=copy, timeout=timeout,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        output, code = result.stdout, result.returncode
+    except subprocess.TimeoutExpired:
+        return row, "survived (wall-clock time-out is no kill)", ""
+    open(os.path.join(WORK, row["id"] + ".log"), "w").write(output)
+    summary = SUMMARY.findall(output)
+    if code != 0 and not summary and BUILD_ERROR.search(output):
+        return row, "build error", output
+    if code != 0 or (summary and int(summary[-1][1]) > 0):
+        return row, "killed", output
+    return row, "survived", output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    os.makedirs(WORK, exist_ok=True)
+    rows = [row for row in read_table() if row["test"] != "-"]
+    waived = {}
+    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
+    if os.path.exists(waiver_file):
+        for line in open(waiver_file):
+            if line.startswith("M"):
+                ident, _, reason = line.strip().partition(" ")
+                waived[ident] = reason
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, state, _ in pool.map(lambda row: run_row(row, args.timeout), rows):
+            if state == "survived" and row["id"] in waived:
+                state = "survived, waived: " + waived[row["id"]]
+            elif state != "killed":
+                bad += 1
+            print("%s %-28s %-10s %s" % (row["id"], "%s:%d" % (row["path"], row["line"]), row["test"], state),
+                  flush=True)
+    killed = len(rows) - bad
+    print("%d passed, %d failed" % (killed, bad))
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

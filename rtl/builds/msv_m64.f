@@ -1,0 +1,3 @@
++define+MSV_M_MAX=64
++define+MSV_K_MAX=32
+-f rtl/msv_files.f
