@@ -269,6 +269,8 @@ package msv_pkg;
   } msv_rec_rsp_t;
 
   // Buffer selection, all derived from the admission sequence number
+  // The accessors and FP32 helpers take whole values and read a few bits of them.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic job_bank(input msv_job_t job);
     return job.seq[0];
   endfunction
@@ -319,5 +321,6 @@ package msv_pkg;
     if (a_neg) return a[30:0] > b[30:0];
     return a[30:0] < b[30:0];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
