@@ -1,0 +1,55 @@
+# msv_dma and msv_xbuf: unit testbench and lint
+
+DMA_BUILD := build/dma
+DMA_VERILATOR ?= verilator
+DMA_SLANG ?= slang
+DMA_RTL := rtl/msv_pkg.sv $(shell cat rtl/ctrl/dma_files.f)
+DMA_RAMS := rtl/common/msv_ram_1r1w.sv rtl/common/msv_ram_1r1w_tiled.sv
+DMA_CHK := rtl/ctrl/msv_dma_chk.sv rtl/ctrl/msv_dma_fifo_chk.sv rtl/ctrl/msv_xbuf_chk.sv
+DMA_TB := dv/dma/dma_tb_mem.sv dv/dma/tb_dma.sv
+DMA_TB_INC := dv/dma/tb_dma_tests.svh dv/dma/tb_dma_seq.svh
+
+# Builds under test and their seeds
+DMA_BUILDS := default k16 k8
+DMA_DEFINES_default :=
+DMA_DEFINES_k16 := +define+MSV_K_MAX=16 +define+MSV_M_MAX=64
+DMA_DEFINES_k8 := +define+MSV_K_MAX=8 +define+MSV_M_MAX=32
+DMA_SEEDS := 1 2 3 4
+
+.PHONY: dma-test dma-lint
+
+$(DMA_BUILD)/%/tb_dma: $(DMA_RTL) $(DMA_RAMS) $(DMA_CHK) $(DMA_TB) $(DMA_TB_INC)
+	@mkdir -p $(DMA_BUILD)/$*
+	$(DMA_VERILATOR) --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
+	  $(DMA_DEFINES_$*) --top-module tb_dma -Mdir $(DMA_BUILD)/$* -o tb_dma -Idv/dma \
+	  $(DMA_RTL) $(DMA_RAMS) $(DMA_CHK) $(DMA_TB) > $(DMA_BUILD)/$*.build.log 2>&1 \
+	  || (tail -30 $(DMA_BUILD)/$*.build.log; exit 1)
+
+# A run that stops on an assertion or leaves no closing line counts as one failure
+dma-test: $(foreach b,$(DMA_BUILDS),$(DMA_BUILD)/$(b)/tb_dma)
+	@rm -f $(DMA_BUILD)/summary.txt
+	@for b in $(DMA_BUILDS); do for s in $(DMA_SEEDS); do \
+	  log=$(DMA_BUILD)/$$b.seed$$s.log; \
+	  $(DMA_BUILD)/$$b/tb_dma +seed=$$s > $$log 2>&1; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
+	  if [ -z "$$line" ]; then line="0 passed, 1 failed"; grep -E 'Error|FAIL' $$log | head -5; fi; \
+	  echo "$$b seed $$s: $$line"; echo "$$line" >> $(DMA_BUILD)/summary.txt; \
+	  grep '^FAIL' $$log | head -5; \
+	done; done
+	@awk '{p += $$1; f += $$3} END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}' \
+	  $(DMA_BUILD)/summary.txt
+
+# Verilator -Wall and slang on the shipped files of every build
+dma-lint:
+	@mkdir -p $(DMA_BUILD)
+	@for b in $(DMA_BUILDS); do \
+	  case $$b in default) d="";; k16) d="+define+MSV_K_MAX=16 +define+MSV_M_MAX=64";; \
+	    k8) d="+define+MSV_K_MAX=8 +define+MSV_M_MAX=32";; esac; \
+	  $(DMA_VERILATOR) --lint-only -Wall $$d dv/dma/lint.vlt --top-module msv_dma \
+	    $(filter-out %msv_xbuf.sv,$(DMA_RTL)) rtl/ctrl/msv_dma_chk.sv rtl/ctrl/msv_dma_fifo_chk.sv || exit 1; \
+	  $(DMA_VERILATOR) --lint-only -Wall $$d dv/dma/lint.vlt --top-module msv_xbuf \
+	    rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv rtl/ctrl/msv_xbuf_chk.sv || exit 1; \
+	  echo "dma-lint verilator $$b: clean"; \
+	done
+	$(DMA_SLANG) --top msv_dma $(filter-out %msv_xbuf.sv,$(DMA_RTL)) rtl/ctrl/msv_dma_chk.sv rtl/ctrl/msv_dma_fifo_chk.sv
+	$(DMA_SLANG) --top msv_xbuf rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv rtl/ctrl/msv_xbuf_chk.sv

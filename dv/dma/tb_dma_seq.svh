@@ -1,0 +1,619 @@
+// Test sequence of tb_dma
+
+// Layer counts that fit every build
+localparam int unsigned K_ODD = K_MAX / 2 + 1;
+localparam int unsigned K_TWO_BEATS = (K_MAX < 16) ? K_MAX : 16;
+
+task automatic reset_dut(int unsigned cycles);
+  @(negedge clk);
+  rst_n = 1'b0;
+  desc_req_valid = 1'b0;
+  pf_req_valid = 1'b0;
+  pf_cancel_valid = 1'b0;
+  exp_req_valid = 1'b0;
+  exp_abort_valid = 1'b0;
+  rec_req_valid = 1'b0;
+  foreach (xwr_valid[i]) xwr_valid[i] = 1'b0;
+  repeat (cycles) @(posedge clk);
+  #1;
+  rst_n = 1'b1;
+  desc_rsps.delete();
+  pf_rsps.delete();
+  exp_rsps.delete();
+  rec_rsps.delete();
+endtask
+
+// Descriptors, one of them on an error range
+task automatic test_desc();
+  addr_t addrs[$];
+  int unsigned n;
+  n = 8;
+  u_mem.err_lo.delete();
+  u_mem.err_hi.delete();
+  for (int unsigned i = 0; i < n; i++) begin
+    addr_t a;
+    a = rand_addr(64);
+    addrs.push_back(a);
+    for (int unsigned b = 0; b < 64; b++) u_mem.mem[a+b] = 8'($urandom);
+  end
+  u_mem.err_lo.push_back(addrs[5] + 32);
+  u_mem.err_hi.push_back(addrs[5] + 33);
+  desc_rsps.delete();
+  for (int unsigned i = 0; i < n; i++) send_desc(i % 4, addrs[i]);
+  for (int unsigned w = 0; w < 20000 && desc_rsps.size() < n; w++) @(negedge clk);
+  check(desc_rsps.size() == n, $sformatf("descriptors: %0d of %0d responses", desc_rsps.size(), n));
+  foreach (desc_rsps[i]) begin
+    logic [511:0] want;
+    for (int unsigned b = 0; b < 64; b++) want[8*b+:8] = u_mem.mem[addrs[i]+b];
+    check(desc_rsps[i].ring == RING_W'(i % 4), $sformatf("descriptor %0d ring", i));
+    check(desc_rsps[i].bus_error == (i == 5), $sformatf(
+          "descriptor %0d bus error %0d", i, desc_rsps[i].bus_error));
+    if (i != 5) check(desc_rsps[i].desc == want, $sformatf("descriptor %0d contents", i));
+  end
+  u_mem.err_lo.delete();
+  u_mem.err_hi.delete();
+endtask
+
+// Prefetches of random shape, rows placed across 4 KB pages
+task automatic test_prefetch(int unsigned count, bit inject_error);
+  int unsigned slots[$];
+  int unsigned ms[$];
+  int unsigned bursts;
+  int unsigned ar_before;
+  int unsigned granule;
+  int unsigned err_slot;
+  free_rows();
+  pf_rsps.delete();
+  ar_before = u_mem.ar_count[1];
+  bursts = 0;
+  granule = $urandom_range(GRANULES - 1);
+  err_slot = $urandom_range(count - 1);
+  for (int unsigned j = 0; j < count; j++) begin
+    int unsigned m;
+    int unsigned k;
+    longint unsigned stride;
+    addr_t a;
+    k = $urandom_range(K_MAX, 1);
+    m = $urandom_range(GRANULE_ROWS, k);
+    stride = 32 * $urandom_range(40, (k + 7) / 8);
+    a = rand_addr(4096) + 4096 - 32 * $urandom_range(6, 1);
+    own_rows(j, a, stride, m, k, granule);
+    bursts += row_bursts(a, stride, m, k);
+    if (inject_error && j == err_slot) begin
+      u_mem.err_lo.push_back(a + stride * (m - 1));
+      u_mem.err_hi.push_back(a + stride * (m - 1) + 1);
+    end
+    slots.push_back(j);
+    ms.push_back(m);
+    send_pf(j, a, stride, m, k, granule);
+    granule = (granule + 1) % GRANULES;
+  end
+  wait_count(RSP_PF, count, "prefetch");
+  foreach (pf_rsps[i]) begin
+    check(pf_rsps[i].slot == SLOT_W'(slots[i]), $sformatf("prefetch response %0d in order", i));
+    check(pf_rsps[i].cancelled == 1'b0, $sformatf("prefetch %0d not cancelled", i));
+    check(pf_rsps[i].bus_error == (inject_error && i == err_slot), $sformatf(
+          "prefetch %0d bus error %0d", i, pf_rsps[i].bus_error));
+    if (!(inject_error && i == err_slot)) check_rows($sformatf("prefetch %0d", i), i, ms[i]);
+  end
+  check(u_mem.ar_count[1] - ar_before == bursts, $sformatf(
+        "prefetch: %0d read bursts, want %0d", u_mem.ar_count[1] - ar_before, bursts));
+  u_mem.err_lo.delete();
+  u_mem.err_hi.delete();
+endtask
+
+// A full channel at a beat a cycle, and 16 reads in flight on a slow memory
+task automatic test_read_rate();
+  longint unsigned start;
+  int unsigned beats;
+  addr_t a;
+  free_rows();
+  pf_rsps.delete();
+  mem_config(100, 100, 12, 12);
+  a = rand_addr(4096);
+  own_rows(0, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0);
+  beats = M_MAX * ROW_BEATS_MAX;
+  start = cycle;
+  send_pf(0, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0);
+  wait_count(RSP_PF, 1, "read rate");
+  check(cycle - start <= beats + beats / 10 + 40, $sformatf(
+        "read rate: %0d beats took %0d cycles", beats, cycle - start));
+  check_rows("read rate", 0, M_MAX);
+  free_rows();
+  pf_rsps.delete();
+  mem_config(100, 100, 150, 200);
+  u_mem.reads_open_max = 0;
+  own_rows(1, a, 64, M_MAX, 8, 2);
+  send_pf(1, a, 64, M_MAX, 8, 2);
+  wait_count(RSP_PF, 1, "slow memory");
+  check(u_mem.reads_open_max == AXI_MAX_READS, $sformatf(
+        "outstanding reads peaked at %0d", u_mem.reads_open_max));
+  check_rows("slow memory", 1, M_MAX);
+endtask
+
+// Cancel one prefetch in flight and one still queued
+task automatic test_cancel();
+  addr_t a[3];
+  int unsigned ar_before;
+  int unsigned issued_c;
+  int unsigned a0_at_cancel;
+  int unsigned a0_total;
+  free_rows();
+  pf_rsps.delete();
+  mem_config(80, 90, 100, 160);
+  u_mem.ar_log.delete();
+  a[0] = rand_addr(4096);
+  a[1] = rand_addr(4096) + 64'h1_0000_0000;
+  a[2] = rand_addr(4096) + 64'h2_0000_0000;
+  own_rows(2, a[0], 128, M_MAX, K_MAX, 0);
+  own_rows(5, a[1], 96, M_MAX / 2, K_ODD, 4);
+  own_rows(6, a[2], 64, M_MAX / 4, 8, 6);
+  ar_before = u_mem.ar_count[1];
+  send_pf(2, a[0], 128, M_MAX, K_MAX, 0);
+  send_pf(5, a[1], 96, M_MAX / 2, K_ODD, 4);
+  send_pf(6, a[2], 64, M_MAX / 4, 8, 6);
+  wait_cycles(60);
+  send_cancel(2);
+  a0_at_cancel = 0;
+  foreach (u_mem.ar_log[i]) begin
+    if (u_mem.ar_log[i].addr >= a[0] && u_mem.ar_log[i].addr < a[0] + 128 * M_MAX) a0_at_cancel++;
+  end
+  send_cancel(6);
+  wait_count(RSP_PF, 3, "cancel");
+  a0_total = 0;
+  foreach (u_mem.ar_log[i]) begin
+    if (u_mem.ar_log[i].addr >= a[0] && u_mem.ar_log[i].addr < a[0] + 128 * M_MAX) a0_total++;
+  end
+  // Only the burst already on AR may still go out after the cancel
+  check(a0_total <= a0_at_cancel + 1 && a0_total < M_MAX, $sformatf(
+        "cancel in flight: %0d reads before the cancel, %0d in all", a0_at_cancel, a0_total));
+  if (pf_rsps.size() == 3) begin
+    check(pf_rsps[0].slot == 3'd2 && pf_rsps[0].cancelled && !pf_rsps[0].bus_error,
+          "cancelled prefetch answers first, cancelled");
+    check(pf_rsps[1].slot == 3'd5 && !pf_rsps[1].cancelled && !pf_rsps[1].bus_error,
+          "prefetch behind a cancelled one completes");
+    check(pf_rsps[2].slot == 3'd6 && pf_rsps[2].cancelled, "queued prefetch cancelled");
+  end
+  check_rows("prefetch behind a cancel", 5, M_MAX / 2);
+  issued_c = 0;
+  foreach (u_mem.ar_log[i]) begin
+    if (u_mem.ar_log[i].addr >= a[2] && u_mem.ar_log[i].addr < a[2] + 64 * M_MAX) issued_c++;
+  end
+  check(issued_c == 0, $sformatf("queued cancelled prefetch issued %0d reads", issued_c));
+  check(u_mem.ar_count[1] - ar_before < M_MAX + M_MAX / 2 + row_bursts(a[1], 96, M_MAX / 2, K_ODD),
+        "cancel stopped the row walk");
+  // Queued prefetch cancelled while the one ahead issues on a fast memory
+  free_rows();
+  pf_rsps.delete();
+  mem_config(100, 100, 2, 6);
+  u_mem.ar_log.delete();
+  own_rows(1, a[0], 64, M_MAX / 2, K_TWO_BEATS, 0);
+  own_rows(4, a[2], 64, M_MAX / 4, 8, 6);
+  send_pf(1, a[0], 64, M_MAX / 2, K_TWO_BEATS, 0);
+  send_pf(4, a[2], 64, M_MAX / 4, 8, 6);
+  send_cancel(4);
+  wait_count(RSP_PF, 2, "cancel of a queued prefetch");
+  if (pf_rsps.size() == 2) begin
+    check(pf_rsps[0].slot == 3'd1 && !pf_rsps[0].cancelled, "prefetch ahead of a cancel completes");
+    check(pf_rsps[1].slot == 3'd4 && pf_rsps[1].cancelled && !pf_rsps[1].bus_error,
+          "queued prefetch answers cancelled");
+  end
+  check_rows("prefetch ahead of a cancel", 1, M_MAX / 2);
+  issued_c = 0;
+  foreach (u_mem.ar_log[i]) begin
+    if (u_mem.ar_log[i].addr >= a[2] && u_mem.ar_log[i].addr < a[2] + 64 * M_MAX) issued_c++;
+  end
+  check(issued_c == 0, $sformatf("queued cancelled prefetch issued %0d reads", issued_c));
+  mem_config(100, 100, 2, 8);
+endtask
+
+// One export of a random shape
+function automatic msv_exp_req_t rand_exp(msv_export_e kind, bit bank, int unsigned slot);
+  msv_exp_req_t r;
+  int unsigned  k;
+  int unsigned  m;
+  r = '0;
+  k = $urandom_range(K_MAX, 1);
+  m = $urandom_range(M_MAX, k);
+  r.slot = SLOT_W'(slot);
+  r.kind = kind;
+  r.bank = bank;
+  r.k = K_W'(k);
+  r.m = M_W'(m);
+  r.t = K_W'($urandom_range(k, 1));
+  r.want_sigma = 1'b1;
+  r.want_v = 1'b1;
+  if (kind == EXPORT_SV) begin
+    case ($urandom_range(
+        2
+    ))
+      0: r.want_sigma = 1'b0;
+      1: r.want_v = 1'b0;
+      default: ;
+    endcase
+  end
+  r.u_int16 = (kind == EXPORT_U) && $urandom_range(1);
+  r.pitch = 32 * ($urandom_range(8, 0) + (r.u_int16 ? (m + 7) / 8 : (m + 3) / 4));
+  r.addr = rand_addr(32) + 64'(slot) * 64'h1_0000_0000;
+  // Land some exports just below a page boundary
+  if ($urandom_range(1)) r.addr = (r.addr | 64'hfff) - 64'h1f - 64'(32 * $urandom_range(5));
+  return r;
+endfunction
+
+task automatic test_exports(int unsigned rounds, bit inject_error);
+  for (int unsigned round = 0; round < rounds; round++) begin
+    msv_exp_req_t reqs[3];
+    bit bank;
+    int unsigned err_kind;
+    clear_written();
+    exp_rsps.delete();
+    bank = 1'($urandom_range(1));
+    err_kind = $urandom_range(2);
+    fill_xbuf(0, bank, GRAM_WORDS);
+    fill_xbuf(1, bank, SV_WORDS);
+    fill_xbuf(2, bank, U_WORDS);
+    for (int unsigned kind = 0; kind < 3; kind++) begin
+      reqs[kind] = rand_exp(msv_export_e'(kind), bank, kind + 1);
+      expect_export(reqs[kind]);
+    end
+    if (inject_error) begin
+      addr_t first;
+      first = '1;
+      foreach (expect_bytes[a])
+      if (a >= reqs[err_kind].addr && a < reqs[err_kind].addr + 64'h1000_0000 && a < first)
+        first = a;
+      u_mem.err_lo.push_back(first);
+      u_mem.err_hi.push_back(first + 1);
+    end
+    send_exp(reqs[2]);
+    send_exp(reqs[0]);
+    send_exp(reqs[1]);
+    wait_count(RSP_EXP, 3, "exports");
+    foreach (exp_rsps[i]) begin
+      int unsigned kind;
+      kind = int'(exp_rsps[i].kind);
+      check(exp_rsps[i].slot == SLOT_W'(kind + 1), $sformatf("export response %0d slot", i));
+      check(!exp_rsps[i].overrun, $sformatf("export %0d no overrun", kind));
+      check(exp_rsps[i].bus_error == (inject_error && kind == err_kind), $sformatf(
+            "export kind %0d bus error %0d", kind, exp_rsps[i].bus_error));
+    end
+    check_written($sformatf(
+                  "exports round %0d (K %0d M %0d T %0d int16 %0d sigma %0d v %0d)",
+                  round,
+                  reqs[0].k,
+                  reqs[2].m,
+                  reqs[2].t,
+                  reqs[2].u_int16,
+                  reqs[1].want_sigma,
+                  reqs[1].want_v
+                  ), 1);
+    u_mem.err_lo.delete();
+    u_mem.err_hi.delete();
+  end
+endtask
+
+// A full FP32 U export at a beat a cycle
+task automatic test_write_rate();
+  msv_exp_req_t r;
+  longint unsigned start;
+  int unsigned beats;
+  clear_written();
+  exp_rsps.delete();
+  mem_config(100, 100, 4, 4);
+  fill_xbuf(2, 1'b0, U_WORDS);
+  r = '0;
+  r.slot = 3'd4;
+  r.kind = EXPORT_U;
+  r.m = M_W'(M_MAX);
+  r.k = K_W'(K_MAX);
+  r.t = K_W'(K_MAX);
+  r.pitch = 32'(8 * M_MAX);
+  r.addr = rand_addr(4096);
+  expect_export(r);
+  beats = K_MAX * M_MAX / 4;
+  start = cycle;
+  send_exp(r);
+  wait_count(RSP_EXP, 1, "write rate");
+  check(cycle - start <= beats + beats / 10 + 40, $sformatf(
+        "write rate: %0d beats took %0d cycles", beats, cycle - start));
+  check_written("write rate", 1);
+  mem_config(100, 100, 2, 8);
+endtask
+
+// A short export and a record are not held behind a large export
+task automatic test_fairness();
+  msv_exp_req_t big;
+  msv_exp_req_t short_exp;
+  msv_record_t rec;
+  addr_t raddr;
+  bit short_first;
+  bit rec_first;
+  bit big_done;
+  clear_written();
+  exp_rsps.delete();
+  rec_rsps.delete();
+  mem_config(100, 100, 4, 4);
+  fill_xbuf(2, 1'b0, U_WORDS);
+  fill_xbuf(0, 1'b0, GRAM_WORDS);
+  big = '0;
+  big.slot = 3'd1;
+  big.kind = EXPORT_U;
+  big.m = M_W'(M_MAX);
+  big.k = K_W'(K_MAX);
+  big.t = K_W'(K_MAX);
+  big.pitch = 32'(8 * M_MAX);
+  big.addr = rand_addr(4096);
+  short_exp = '0;
+  short_exp.slot = 3'd2;
+  short_exp.kind = EXPORT_GRAM;
+  short_exp.k = K_W'(2);
+  short_exp.m = M_W'(2);
+  short_exp.t = K_W'(1);
+  short_exp.addr = rand_addr(32) + 64'h4_0000_0000;
+  raddr = rand_addr(64) + 64'h5_0000_0000;
+  for (int unsigned w = 0; w < 16; w++) rec[32*w+:32] = $urandom;
+  for (int unsigned w = 0; w < 8; w++) put_bytes(raddr + 8 * w, rec[64*w+:64], 8);
+  expect_export(big);
+  expect_export(short_exp);
+  send_exp(big);
+  wait_cycles(20);
+  send_exp(short_exp);
+  send_rec(0, raddr, rec);
+  short_first = 0;
+  rec_first   = 0;
+  for (int unsigned n = 0; n < 5000 && exp_rsps.size() < 2; n++) begin
+    @(negedge clk);
+    if (exp_rsps.size() == 1 && exp_rsps[0].kind == EXPORT_GRAM) short_first = 1;
+    if (rec_rsps.size() == 1 && !big_done) rec_first = 1;
+    foreach (exp_rsps[i]) if (exp_rsps[i].kind == EXPORT_U) big_done = 1;
+  end
+  wait_count(RSP_EXP, 2, "fairness exports");
+  wait_count(RSP_REC, 1, "fairness record");
+  check(short_first, "short export answered before the large one");
+  check(rec_first, "record answered before the large export");
+  check_written("fairness", 1);
+  mem_config(100, 100, 2, 8);
+endtask
+
+// Abort of an export that drains slowly, with the bank refilled at once
+task automatic test_abort();
+  int unsigned  empty_before;
+  msv_exp_req_t r;
+  msv_exp_req_t other;
+  clear_written();
+  exp_rsps.delete();
+  mem_config(15, 100, 2, 8);
+  empty_before = u_mem.w_beats_empty;
+  fill_xbuf(2, 1'b1, U_WORDS);
+  fill_xbuf(0, 1'b1, GRAM_WORDS);
+  r = rand_exp(EXPORT_U, 1'b1, 3);
+  r.m = M_W'(M_MAX);
+  r.t = K_W'(K_MAX);
+  r.k = K_W'(K_MAX);
+  r.u_int16 = 1'b0;
+  r.pitch = 32'(8 * M_MAX);
+  other = rand_exp(EXPORT_GRAM, 1'b1, 7);
+  expect_export(r);
+  expect_export(other);
+  send_exp(r);
+  send_exp(other);
+  wait_cycles(150);
+  send_abort(EXPORT_U, 1'b1);
+  // New producer data in the aborted bank, which must never reach memory
+  fill_xbuf(2, 1'b1, U_WORDS);
+  wait_count(RSP_EXP, 2, "abort");
+  foreach (exp_rsps[i]) begin
+    if (exp_rsps[i].kind == EXPORT_U) begin
+      check(exp_rsps[i].overrun && exp_rsps[i].slot == 3'd3, "aborted export has overrun");
+    end else begin
+      check(!exp_rsps[i].overrun && exp_rsps[i].slot == 3'd7, "other export unaffected");
+    end
+  end
+  check_written("abort", 0);
+  check(u_mem.w_beats_empty > empty_before,
+        "beats of bursts issued before the abort went out with WSTRB low");
+  check(xread_bad == 0, $sformatf("%0d export buffer reads after abort", xread_bad));
+  xread_forbidden[2][1] = 0;
+  mem_config(100, 100, 2, 8);
+endtask
+
+// Abort while the export streams at full rate, so the abort cycle meets a buffer read
+task automatic test_abort_fast();
+  msv_exp_req_t r;
+  int unsigned  empty_before;
+  clear_written();
+  exp_rsps.delete();
+  mem_config(100, 100, 2, 4);
+  fill_xbuf(2, 1'b0, U_WORDS);
+  r = '0;
+  r.slot = 3'd5;
+  r.kind = EXPORT_U;
+  r.m = M_W'(M_MAX);
+  r.k = K_W'(K_MAX);
+  r.t = K_W'(K_MAX);
+  r.pitch = 32'(8 * M_MAX);
+  r.addr = rand_addr(4096);
+  expect_export(r);
+  empty_before = u_mem.w_beats_empty;
+  send_exp(r);
+  wait_cycles(40 + $urandom_range(20));
+  send_abort(EXPORT_U, 1'b0);
+  fill_xbuf(2, 1'b0, U_WORDS);
+  wait_count(RSP_EXP, 1, "fast abort");
+  if (exp_rsps.size() == 1)
+    check(exp_rsps[0].overrun && exp_rsps[0].slot == 3'd5, "fast abort has overrun");
+  check_written("fast abort", 0);
+  check(xread_bad == 0, $sformatf("%0d export buffer reads after the fast abort", xread_bad));
+  check(u_mem.w_beats_empty > empty_before, "fast abort sent queued beats with WSTRB low");
+  xread_forbidden[2][0] = 0;
+  mem_config(100, 100, 2, 8);
+endtask
+
+// Records between exports, one on an error range
+task automatic test_records();
+  msv_record_t recs[4];
+  addr_t addrs[4];
+  clear_written();
+  rec_rsps.delete();
+  mem_config(70, 80, 2, 20);
+  for (int unsigned i = 0; i < 4; i++) begin
+    addrs[i] = rand_addr(64);
+    for (int unsigned w = 0; w < 16; w++) recs[i][32*w+:32] = $urandom;
+    put_bytes(addrs[i], recs[i][63:0], 8);
+    for (int unsigned w = 1; w < 8; w++) put_bytes(addrs[i] + 8 * w, recs[i][64*w+:64], 8);
+  end
+  u_mem.err_lo.push_back(addrs[2] + 40);
+  u_mem.err_hi.push_back(addrs[2] + 41);
+  for (int unsigned i = 0; i < 4; i++) send_rec(i, addrs[i], recs[i]);
+  wait_count(RSP_REC, 4, "records");
+  foreach (rec_rsps[i]) begin
+    check(rec_rsps[i].ring == RING_W'(i), $sformatf("record %0d ring", i));
+    check(rec_rsps[i].bus_error == (i == 2), $sformatf("record %0d bus error", i));
+  end
+  check_written("records", 1);
+  u_mem.err_lo.delete();
+  u_mem.err_hi.delete();
+  mem_config(100, 100, 2, 8);
+endtask
+
+// Every request port at once on a memory with backpressure everywhere
+task automatic test_mixed();
+  addr_t daddr[4];
+  addr_t paddr[4];
+  int unsigned pm[4];
+  int unsigned pk[4];
+  msv_exp_req_t reqs[3];
+  msv_record_t recs[3];
+  addr_t raddr[3];
+  bit bank;
+  clear_written();
+  free_rows();
+  desc_rsps.delete();
+  pf_rsps.delete();
+  exp_rsps.delete();
+  rec_rsps.delete();
+  mem_config(60, 70, 2, 40);
+  bank = 1'($urandom_range(1));
+  fill_xbuf(0, bank, GRAM_WORDS);
+  fill_xbuf(1, bank, SV_WORDS);
+  fill_xbuf(2, bank, U_WORDS);
+  for (int unsigned i = 0; i < 4; i++) begin
+    daddr[i] = rand_addr(64) + 64'h8_0000_0000;
+    for (int unsigned b = 0; b < 64; b++) u_mem.mem[daddr[i]+b] = 8'($urandom);
+    pk[i] = $urandom_range(K_MAX, 1);
+    pm[i] = $urandom_range(GRANULE_ROWS, pk[i]);
+    paddr[i] = rand_addr(32) + 64'h9_0000_0000 + 64'(i) * 64'h1000_0000;
+    own_rows(i, paddr[i], 32 * ((pk[i] + 7) / 8), pm[i], pk[i], 2 * i);
+  end
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    reqs[kind] = rand_exp(msv_export_e'(kind), bank, kind + 1);
+    expect_export(reqs[kind]);
+    raddr[kind] = rand_addr(64) + 64'ha_0000_0000;
+    for (int unsigned w = 0; w < 16; w++) recs[kind][32*w+:32] = $urandom;
+    for (int unsigned w = 0; w < 8; w++) put_bytes(raddr[kind] + 8 * w, recs[kind][64*w+:64], 8);
+  end
+  fork
+    for (int unsigned i = 0; i < 4; i++) send_desc(i, daddr[i]);
+    for (int unsigned i = 0; i < 4; i++)
+    send_pf(i, paddr[i], 32 * ((pk[i] + 7) / 8), pm[i], pk[i], 2 * i);
+    for (int unsigned i = 0; i < 3; i++) send_exp(reqs[i]);
+    for (int unsigned i = 0; i < 3; i++) send_rec(i, raddr[i], recs[i]);
+  join
+  wait_count(RSP_DESC, 4, "mixed descriptors");
+  wait_count(RSP_PF, 4, "mixed prefetches");
+  wait_count(RSP_EXP, 3, "mixed exports");
+  wait_count(RSP_REC, 3, "mixed records");
+  foreach (desc_rsps[i]) begin
+    logic [511:0] want;
+    for (int unsigned b = 0; b < 64; b++) want[8*b+:8] = u_mem.mem[daddr[i]+b];
+    check(desc_rsps[i].desc == want && !desc_rsps[i].bus_error && desc_rsps[i].ring == RING_W'(i),
+          $sformatf("mixed descriptor %0d", i));
+  end
+  foreach (pf_rsps[i]) begin
+    check(pf_rsps[i].slot == SLOT_W'(i) && !pf_rsps[i].cancelled && !pf_rsps[i].bus_error,
+          $sformatf("mixed prefetch response %0d", i));
+    check_rows($sformatf("mixed prefetch %0d", i), i, pm[i]);
+  end
+  foreach (exp_rsps[i]) begin
+    check(
+        !exp_rsps[i].bus_error && !exp_rsps[i].overrun &&
+          exp_rsps[i].slot == SLOT_W'(int'(exp_rsps[i].kind) + 1),
+        $sformatf("mixed export response %0d", i));
+  end
+  foreach (rec_rsps[i]) begin
+    check(rec_rsps[i].ring == RING_W'(i) && !rec_rsps[i].bus_error, $sformatf(
+          "mixed record response %0d", i));
+  end
+  check_written("mixed exports and records", 1);
+  mem_config(100, 100, 2, 8);
+endtask
+
+// Reset in mid-traffic, then a request in the first cycle after reset
+task automatic test_reset();
+  addr_t a;
+  msv_exp_req_t r;
+  free_rows();
+  mem_config(60, 60, 20, 40);
+  a = rand_addr(4096);
+  own_rows(3, a, 128, M_MAX, K_MAX, 0);
+  fill_xbuf(1, 1'b0, SV_WORDS);
+  r = rand_exp(EXPORT_SV, 1'b0, 2);
+  fork
+    send_pf(3, a, 128, M_MAX, K_MAX, 0);
+    send_exp(r);
+  join
+  wait_cycles(40);
+  reset_dut(4);
+  mem_config(100, 100, 2, 8);
+  a = rand_addr(64);
+  for (int unsigned b = 0; b < 64; b++) u_mem.mem[a+b] = 8'($urandom);
+  send_desc(1, a);
+  wait_count(RSP_DESC, 1, "descriptor after reset");
+  if (desc_rsps.size() == 1) begin
+    logic [511:0] want;
+    for (int unsigned b = 0; b < 64; b++) want[8*b+:8] = u_mem.mem[a+b];
+    check(desc_rsps[0].desc == want && !desc_rsps[0].bus_error, "descriptor after reset");
+  end
+  wait_cycles(50);
+  check(pf_rsps.size() == 0 && exp_rsps.size() == 0, "no response of traffic before reset");
+  // The read path works after reset
+  test_prefetch(3, 0);
+  // The export path works after reset
+  test_exports(1, 0);
+endtask
+
+initial begin
+  int unsigned seed;
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  void'($urandom(seed));
+  $display("tb_dma: seed %0d, M_MAX %0d, K_MAX %0d", seed, M_MAX, K_MAX);
+  free_rows();
+  foreach (xread_forbidden[i, j]) xread_forbidden[i][j] = 0;
+  foreach (xwr_valid[i]) xwr_valid[i] = 1'b0;
+  reset_dut(5);
+  test_desc();
+  test_prefetch(6, 0);
+  test_prefetch(4, 1);
+  mem_config(60, 70, 2, 30);
+  test_prefetch(8, 0);
+  mem_config(100, 100, 2, 8);
+  test_read_rate();
+  test_cancel();
+  test_exports(3, 0);
+  mem_config(50, 60, 2, 30);
+  test_exports(3, 0);
+  mem_config(100, 100, 2, 8);
+  test_exports(2, 1);
+  test_write_rate();
+  test_fairness();
+  test_abort();
+  test_abort_fast();
+  test_records();
+  test_mixed();
+  test_mixed();
+  test_reset();
+  check(u_mem.errors == 0, $sformatf("memory model saw %0d protocol errors", u_mem.errors));
+  check(chbuf_bad == 0, $sformatf("%0d bad channel buffer writes of %0d", chbuf_bad, chbuf_writes));
+  $display("%0d passed, %0d failed", passed, failed);
+  $finish;
+end

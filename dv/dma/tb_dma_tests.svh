@@ -1,0 +1,371 @@
+// Checks, drivers, monitors and the test sequence of tb_dma
+
+localparam int unsigned WATCHDOG = 200000;
+localparam int unsigned ROW_BEATS_MAX = (K_MAX + 7) / 8;
+
+int unsigned passed = 0;
+int unsigned failed = 0;
+longint unsigned cycle = 0;
+
+// Responses seen
+msv_desc_rsp_t desc_rsps[$];
+msv_pf_rsp_t pf_rsps[$];
+msv_exp_rsp_t exp_rsps[$];
+msv_rec_rsp_t rec_rsps[$];
+
+// Channel buffer model and the rows each prefetch may write
+logic [AXI_DATA_W-1:0] chbuf[CHBUF_ROWS][ROW_BEATS_MAX];
+int chbuf_owner[CHBUF_ROWS];
+addr_t owner_addr[JOB_SLOTS];
+longint unsigned owner_stride[JOB_SLOTS];
+int unsigned owner_granule[JOB_SLOTS];
+int unsigned owner_k[JOB_SLOTS];
+int unsigned chbuf_writes = 0;
+int unsigned chbuf_bad = 0;
+
+// Export buffer shadow, and reads forbidden after an abort
+logic [63:0] xshadow[3][2][U_WORDS];
+bit xread_forbidden[3][2];
+int unsigned xread_bad = 0;
+
+// Expected export bytes
+logic [7:0] expect_bytes[addr_t];
+
+function automatic void check(bit ok, string what);
+  if (ok) begin
+    passed++;
+  end else begin
+    failed++;
+    $display("FAIL @%0d: %s", cycle, what);
+  end
+endfunction
+
+always @(posedge clk) begin
+  cycle++;
+  if (cycle > WATCHDOG) begin
+    failed++;
+    $display("FAIL: cycle watchdog at %0d", cycle);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+end
+
+// Monitors
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (desc_rsp_valid) desc_rsps.push_back(desc_rsp);
+    if (pf_rsp_valid) pf_rsps.push_back(pf_rsp);
+    if (exp_rsp_valid) exp_rsps.push_back(exp_rsp);
+    if (rec_rsp_valid) rec_rsps.push_back(rec_rsp);
+    if (chbuf_wr_valid) begin
+      int owner;
+      logic [AXI_DATA_W-1:0] want;
+      addr_t a;
+      chbuf_writes++;
+      owner = chbuf_owner[chbuf_wr_row];
+      if (owner < 0 || int'(chbuf_wr_part) * 8 >= int'(owner_k[owner])) begin
+        chbuf_bad++;
+        $display("FAIL @%0d: channel write to row %0d part %0d outside any prefetch", cycle,
+                 chbuf_wr_row, chbuf_wr_part);
+      end else begin
+        int unsigned m;
+        m = (int'(chbuf_wr_row) - int'(owner_granule[owner]) * GRANULE_ROWS + CHBUF_ROWS) % CHBUF_ROWS;
+        a = owner_addr[owner] + owner_stride[owner] * m + 32 * chbuf_wr_part;
+        for (int unsigned i = 0; i < 32; i++) want[8*i+:8] = u_mem.read_byte(a + i);
+        if (want != chbuf_wr_data) begin
+          chbuf_bad++;
+          $display("FAIL @%0d: channel row %0d part %0d data differs from memory at %h", cycle,
+                   chbuf_wr_row, chbuf_wr_part, a);
+        end
+      end
+      chbuf[chbuf_wr_row][chbuf_wr_part] <= chbuf_wr_data;
+    end
+    if (xbuf_rd_valid && xread_forbidden[int'(xbuf_rd_kind)][xbuf_rd_bank]) begin
+      xread_bad++;
+      $display("FAIL @%0d: export buffer read of kind %0d bank %0d after its abort", cycle,
+               xbuf_rd_kind, xbuf_rd_bank);
+    end
+  end
+end
+
+task automatic wait_cycles(int unsigned n);
+  repeat (n) @(negedge clk);
+endtask
+
+// Request drivers. Inputs change at the falling edge and READY is sampled there, so the
+// handshake is taken at the following rising edge.
+task automatic hold_until(ref logic ready);
+  #1;
+  while (!ready) begin
+    @(negedge clk);
+    #1;
+  end
+  @(negedge clk);
+endtask
+
+task automatic send_desc(int unsigned ring, addr_t a);
+  @(negedge clk);
+  desc_req.ring  = RING_W'(ring);
+  desc_req.addr  = a;
+  desc_req_valid = 1'b1;
+  hold_until(desc_req_ready);
+  desc_req_valid = 1'b0;
+endtask
+
+task automatic send_pf(int unsigned slot, addr_t a, longint unsigned stride, int unsigned m,
+                       int unsigned k, int unsigned granule);
+  @(negedge clk);
+  pf_req.slot = SLOT_W'(slot);
+  pf_req.in_addr = a;
+  pf_req.in_stride = 32'(stride);
+  pf_req.m = M_W'(m);
+  pf_req.k = K_W'(k);
+  pf_req.granule = GRANULE_W'(granule);
+  pf_req_valid = 1'b1;
+  hold_until(pf_req_ready);
+  pf_req_valid = 1'b0;
+endtask
+
+task automatic send_cancel(int unsigned slot);
+  @(negedge clk);
+  pf_cancel_slot  = SLOT_W'(slot);
+  pf_cancel_valid = 1'b1;
+  @(negedge clk);
+  pf_cancel_valid = 1'b0;
+endtask
+
+task automatic send_exp(msv_exp_req_t r);
+  @(negedge clk);
+  exp_req = r;
+  exp_req_valid = 1'b1;
+  hold_until(exp_req_ready);
+  exp_req_valid = 1'b0;
+endtask
+
+task automatic send_abort(msv_export_e kind, bit bank);
+  @(negedge clk);
+  exp_abort.kind = kind;
+  exp_abort.bank = bank;
+  exp_abort_valid = 1'b1;
+  // No read of the bank from the abort cycle on
+  xread_forbidden[int'(kind)][bank] = 1;
+  @(negedge clk);
+  exp_abort_valid = 1'b0;
+endtask
+
+task automatic send_rec(int unsigned ring, addr_t a, msv_record_t rec);
+  @(negedge clk);
+  rec_req.ring   = RING_W'(ring);
+  rec_req.addr   = a;
+  rec_req.record = rec;
+  rec_req_valid  = 1'b1;
+  hold_until(rec_req_ready);
+  rec_req_valid = 1'b0;
+endtask
+
+typedef enum {
+  RSP_DESC,
+  RSP_PF,
+  RSP_EXP,
+  RSP_REC
+} rsp_e;
+
+function automatic int unsigned rsp_count(rsp_e which);
+  case (which)
+    RSP_DESC: return desc_rsps.size();
+    RSP_PF:   return pf_rsps.size();
+    RSP_EXP:  return exp_rsps.size();
+    default:  return rec_rsps.size();
+  endcase
+endfunction
+
+task automatic wait_count(rsp_e which, int unsigned want, string what);
+  int unsigned n;
+  n = 0;
+  while (rsp_count(
+      which
+  ) < want && n < 50000) begin
+    @(negedge clk);
+    n++;
+  end
+  // Let any late extra response show up
+  repeat (20) @(negedge clk);
+  check(rsp_count(which) == want, $sformatf("%s: %0d of %0d responses", what, rsp_count(which), want
+        ));
+endtask
+
+// Fill one export buffer bank with random words, one a cycle
+task automatic fill_xbuf(int unsigned kind, bit bank, int unsigned words);
+  for (int unsigned w = 0; w < words; w++) begin
+    logic [63:0] d;
+    d = {$urandom, $urandom};
+    @(negedge clk);
+    xshadow[kind][bank][w] = d;
+    xwr_bank = bank;
+    xwr_valid[kind] = 1'b1;
+    xwr_addr = 16'(w);
+    xwr_data = d;
+  end
+  @(negedge clk);
+  xwr_valid[kind] = 1'b0;
+endtask
+
+// Expected bytes of an export, from the address table of the interface specification
+function automatic void put_bytes(addr_t a, logic [63:0] v, int unsigned n);
+  for (int unsigned i = 0; i < n; i++) expect_bytes[a+i] = v[8*i+:8];
+endfunction
+
+function automatic void expect_export(msv_exp_req_t r);
+  int unsigned kind;
+  int unsigned k;
+  int unsigned m;
+  int unsigned t;
+  kind = int'(r.kind);
+  k = int'(r.k);
+  m = int'(r.m);
+  t = int'(r.t);
+  case (r.kind)
+    EXPORT_GRAM: begin
+      for (int unsigned row = 0; row < k; row++) begin
+        for (int unsigned col = row; col < k; col++) begin
+          int unsigned idx;
+          idx = row * k - (row * (row - 1)) / 2 + col - row;
+          if (row == 0) idx = col;
+          put_bytes(r.addr + 8 * idx, xshadow[kind][r.bank][idx], 8);
+        end
+      end
+    end
+    EXPORT_SV: begin
+      int unsigned kb;
+      kb = (k + 3) / 4;
+      if (r.want_sigma) begin
+        for (int unsigned i = 0; i < t; i++) put_bytes(r.addr + 8 * i, xshadow[kind][r.bank][i], 8);
+      end
+      if (r.want_v) begin
+        for (int unsigned c = 0; c < t; c++) begin
+          for (int unsigned row = 0; row < k; row++) begin
+            put_bytes(r.addr + 256 + 32 * kb * c + 8 * row, xshadow[kind][r.bank][32+c*kb*4+row],
+                      8);
+          end
+        end
+      end
+    end
+    default: begin
+      if (!r.u_int16) begin
+        int unsigned mb;
+        mb = (m + 3) / 4;
+        for (int unsigned c = 0; c < t; c++) begin
+          for (int unsigned row = 0; row < m; row++) begin
+            put_bytes(r.addr + longint'(r.pitch) * c + 8 * row, xshadow[kind][r.bank][c*mb*4+row],
+                      8);
+          end
+        end
+      end else begin
+        int unsigned mb;
+        mb = (m + 7) / 8;
+        for (int unsigned c = 0; c < t; c++) begin
+          logic [63:0] sw;
+          sw = xshadow[kind][r.bank][U_WORDS-4+c/8];
+          put_bytes(r.addr + c, 64'(sw[8*(c%8)+:8]), 1);
+          for (int unsigned row = 0; row < m; row++) begin
+            logic [63:0] w;
+            w = xshadow[kind][r.bank][c*mb*4+row/2];
+            put_bytes(r.addr + 32 + longint'(r.pitch) * c + 4 * row, 64'(w[32*(row%2)+:32]), 4);
+          end
+        end
+      end
+    end
+  endcase
+endfunction
+
+// Every expected byte written with its value, and nothing else written
+function automatic void check_written(string what, bit all_required);
+  int unsigned missing;
+  int unsigned wrong;
+  int unsigned extra;
+  missing = 0;
+  wrong   = 0;
+  extra   = 0;
+  foreach (expect_bytes[a]) begin
+    if (!u_mem.written.exists(a)) begin
+      if (all_required) missing++;
+    end else if (u_mem.mem[a] !== expect_bytes[a]) begin
+      wrong++;
+      if (wrong < 4)
+        $display("  %s: byte %h is %h, want %h", what, a, u_mem.mem[a], expect_bytes[a]);
+    end
+  end
+  foreach (u_mem.written[a]) begin
+    if (!expect_bytes.exists(a)) begin
+      extra++;
+      if (extra < 4) $display("  %s: byte %h written outside the export", what, a);
+    end
+  end
+  check(missing == 0, $sformatf("%s: %0d expected bytes not written", what, missing));
+  check(wrong == 0, $sformatf("%s: %0d bytes with the wrong value", what, wrong));
+  check(extra == 0, $sformatf("%s: %0d padding or stray bytes written", what, extra));
+endfunction
+
+function automatic void clear_written();
+  u_mem.written.delete();
+  expect_bytes.delete();
+endfunction
+
+function automatic void own_rows(int unsigned slot, addr_t a, longint unsigned stride,
+                                 int unsigned m, int unsigned k, int unsigned granule);
+  owner_addr[slot] = a;
+  owner_stride[slot] = stride;
+  owner_granule[slot] = granule;
+  owner_k[slot] = k;
+  for (int unsigned i = 0; i < m; i++)
+  chbuf_owner[(granule*GRANULE_ROWS+i)%CHBUF_ROWS] = int'(slot);
+endfunction
+
+function automatic void free_rows();
+  foreach (chbuf_owner[i]) chbuf_owner[i] = -1;
+endfunction
+
+// Channel rows in the channel buffer equal memory
+function automatic void check_rows(string what, int unsigned slot, int unsigned m);
+  int unsigned bad;
+  bad = 0;
+  for (int unsigned i = 0; i < m; i++) begin
+    for (int unsigned p = 0; p < (owner_k[slot] + 7) / 8; p++) begin
+      logic [AXI_DATA_W-1:0] want;
+      addr_t a;
+      a = owner_addr[slot] + owner_stride[slot] * i + 32 * p;
+      for (int unsigned b = 0; b < 32; b++) want[8*b+:8] = u_mem.read_byte(a + b);
+      if (chbuf[(owner_granule[slot]*GRANULE_ROWS+i)%CHBUF_ROWS][p] !== want) bad++;
+    end
+  end
+  check(bad == 0, $sformatf("%s: %0d channel beats differ from memory", what, bad));
+endfunction
+
+// Read bursts a row walk needs, with the 4 KB split
+function automatic int unsigned row_bursts(addr_t a, longint unsigned stride, int unsigned m,
+                                           int unsigned k);
+  int unsigned n;
+  n = 0;
+  for (int unsigned i = 0; i < m; i++) begin
+    addr_t r;
+    r = a + stride * i;
+    n += ((r % 4096) + 32 * ((k + 7) / 8) > 4096) ? 2 : 1;
+  end
+  return n;
+endfunction
+
+function automatic addr_t rand_addr(int unsigned align);
+  addr_t a;
+  a = {32'h1, $urandom};
+  return a - (a % align);
+endfunction
+
+function automatic void mem_config(int unsigned ready_pct, int unsigned valid_pct,
+                                   int unsigned lat_min, int unsigned lat_max);
+  u_mem.ready_pct = ready_pct;
+  u_mem.valid_pct = valid_pct;
+  u_mem.lat_min   = lat_min;
+  u_mem.lat_max   = lat_max;
+endfunction
+
+`include "tb_dma_seq.svh"

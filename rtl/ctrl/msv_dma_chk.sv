@@ -1,0 +1,278 @@
+// AXI4 master and request port checker for msv_dma
+module msv_dma_chk
+  import msv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [AXI_ID_W-1:0] axi_awid,
+    input logic [  ADDR_W-1:0] axi_awaddr,
+    input logic [         7:0] axi_awlen,
+    input logic [         2:0] axi_awsize,
+    input logic [         1:0] axi_awburst,
+    input logic                axi_awvalid,
+    input logic                axi_awready,
+
+    input logic [AXI_DATA_W-1:0] axi_wdata,
+    input logic [AXI_STRB_W-1:0] axi_wstrb,
+    input logic                  axi_wlast,
+    input logic                  axi_wvalid,
+    input logic                  axi_wready,
+
+    input logic axi_bvalid,
+    input logic axi_bready,
+
+    input logic [AXI_ID_W-1:0] axi_arid,
+    input logic [  ADDR_W-1:0] axi_araddr,
+    input logic [         7:0] axi_arlen,
+    input logic [         2:0] axi_arsize,
+    input logic [         1:0] axi_arburst,
+    input logic                axi_arvalid,
+    input logic                axi_arready,
+
+    input logic axi_rlast,
+    input logic axi_rvalid,
+    input logic axi_rready,
+
+    input msv_desc_req_t cmd_dma_desc_req,
+    input logic          cmd_dma_desc_req_valid,
+    input logic          dma_cmd_desc_req_ready,
+    input msv_pf_req_t   cmd_dma_pf_req,
+    input logic          cmd_dma_pf_req_valid,
+    input logic          dma_cmd_pf_req_ready,
+    input msv_exp_req_t  cmd_dma_exp_req,
+    input logic          cmd_dma_exp_req_valid,
+    input logic          dma_cmd_exp_req_ready,
+    input msv_rec_req_t  cmd_dma_rec_req,
+    input logic          cmd_dma_rec_req_valid,
+    input logic          dma_cmd_rec_req_ready,
+
+    input logic dma_xbuf_rd_valid,
+    input logic dma_chbuf_wr_valid
+);
+
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned WRITES_MAX = 16;
+
+  int unsigned reads_open;
+  int unsigned writes_open;
+  int unsigned w_beats;
+  int unsigned aw_lens[$];
+  int unsigned w_lens[$];
+
+  // Idle outputs in reset. The checker samples the reset level on purpose.
+  /* verilator lint_off SYNCASYNCNET */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_idle :
+      assert (!axi_arvalid && !axi_awvalid && !axi_wvalid && !axi_rready && !axi_bready &&
+              !dma_cmd_desc_req_ready && !dma_cmd_pf_req_ready && !dma_cmd_exp_req_ready &&
+              !dma_cmd_rec_req_ready && !dma_xbuf_rd_valid && !dma_chbuf_wr_valid)
+      else $error("%m: a VALID or READY output is high in reset");
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Response ready outside reset
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> (axi_rready && axi_bready))
+  else $error("%m: rready or bready low outside reset");
+
+  // VALID held until READY, payload stable
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_arvalid && !axi_arready) |=> (axi_arvalid && $stable(
+      {axi_arid, axi_araddr, axi_arlen}
+  )))
+  else $error("%m: AR changed before its handshake");
+
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_awvalid && !axi_awready) |=> (axi_awvalid && $stable(
+      {axi_awid, axi_awaddr, axi_awlen}
+  )))
+  else $error("%m: AW changed before its handshake");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_wvalid && !axi_wready) |=> (axi_wvalid && $stable(
+      {axi_wdata, axi_wstrb, axi_wlast}
+  )))
+  else $error("%m: W changed before its handshake");
+
+  // Burst shape
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid |-> ((axi_arsize == 3'd5) && (axi_arburst == 2'b01) && (axi_araddr[4:0] == '0) &&
+                       (32'(axi_araddr[11:0]) + (32'(axi_arlen) + 1) * AXI_BEAT_BYTES <= PAGE_BYTES)))
+  else $error("%m: AR burst %h len %0d is misaligned or crosses 4 KB", axi_araddr, axi_arlen);
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_awvalid |-> ((axi_awsize == 3'd5) && (axi_awburst == 2'b01) && (axi_awaddr[4:0] == '0) &&
+                       (axi_awlen < 8'(AXI_WR_BURST_MAX)) && (axi_awid == '0) &&
+                       (32'(axi_awaddr[11:0]) + (32'(axi_awlen) + 1) * AXI_BEAT_BYTES <= PAGE_BYTES)))
+  else $error("%m: AW burst %h len %0d is out of shape", axi_awaddr, axi_awlen);
+
+  a_arlen_by_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid |-> (((axi_arid == AXI_ID_W'(0)) && (axi_arlen == 8'd1)) ||
+                       ((axi_arid == AXI_ID_W'(1)) && (32'(axi_arlen) < ROW_PARTS))))
+  else $error("%m: AR ID %0d with length %0d", axi_arid, axi_arlen);
+
+  // Bursts in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open  <= 0;
+      writes_open <= 0;
+    end else begin
+      reads_open <= reads_open + 32'(axi_arvalid && axi_arready) -
+          32'(axi_rvalid && axi_rready && axi_rlast);
+      writes_open <= writes_open + 32'(axi_awvalid && axi_awready) - 32'(axi_bvalid && axi_bready);
+    end
+  end
+
+  a_reads_max :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= AXI_MAX_READS)
+  else $error("%m: %0d read bursts outstanding", reads_open);
+
+  a_writes_max :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= WRITES_MAX)
+  else $error("%m: %0d write bursts outstanding", writes_open);
+
+  a_r_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) (axi_rvalid && axi_rlast) |-> (reads_open != 0))
+  else $error("%m: read data without an open burst");
+
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid |-> (writes_open != 0 ||
+      (axi_awvalid && axi_awready)))
+  else $error("%m: write response without an open burst");
+
+  // WLAST against AWLEN, in burst order whichever of AW and W comes first. The queues are
+  // simulation bookkeeping, updated in place.
+  /* verilator lint_off BLKSEQ */
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_beats = 0;
+      aw_lens.delete();
+      w_lens.delete();
+    end else begin
+      if (axi_awvalid && axi_awready) aw_lens.push_back(32'(axi_awlen) + 1);
+      if (axi_wvalid && axi_wready) begin
+        w_beats = w_beats + 1;
+        if (axi_wlast) begin
+          w_lens.push_back(w_beats);
+          w_beats = 0;
+        end
+      end
+      while ((aw_lens.size() != 0) && (w_lens.size() != 0)) begin
+        a_wlast_len :
+        assert (aw_lens[0] == w_lens[0])
+        else $error("%m: burst of %0d beats has WLAST after %0d", aw_lens[0], w_lens[0]);
+        void'(aw_lens.pop_front());
+        void'(w_lens.pop_front());
+      end
+      if (aw_lens.size() != 0) begin
+        a_wlast_early :
+        assert (w_beats < aw_lens[0])
+        else $error("%m: WLAST missing on beat %0d", w_beats);
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Requests from msv_cmd held until taken
+  a_desc_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_dma_desc_req_valid && !dma_cmd_desc_req_ready) |=>
+      (cmd_dma_desc_req_valid && $stable(
+      cmd_dma_desc_req
+  )))
+  else $error("%m: descriptor request dropped before ready");
+
+  a_pf_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_dma_pf_req_valid && !dma_cmd_pf_req_ready) |=>
+      (cmd_dma_pf_req_valid && $stable(
+      cmd_dma_pf_req
+  )))
+  else $error("%m: prefetch request dropped before ready");
+
+  a_exp_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_dma_exp_req_valid && !dma_cmd_exp_req_ready) |=>
+      (cmd_dma_exp_req_valid && $stable(
+      cmd_dma_exp_req
+  )))
+  else $error("%m: export request dropped before ready");
+
+  a_rec_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_dma_rec_req_valid && !dma_cmd_rec_req_ready) |=>
+      (cmd_dma_rec_req_valid && $stable(
+      cmd_dma_rec_req
+  )))
+  else $error("%m: record request dropped before ready");
+
+  // Request contents the walkers rely on
+  a_pf_req_dims :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_dma_pf_req_valid |-> ((cmd_dma_pf_req.m != '0) && (cmd_dma_pf_req.k != '0) &&
+                                (cmd_dma_pf_req.in_addr[4:0] == '0)))
+  else $error("%m: prefetch request with zero rows or layers, or misaligned");
+
+  a_exp_req_dims :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_dma_exp_req_valid |-> ((cmd_dma_exp_req.t != '0) && (cmd_dma_exp_req.addr[4:0] == '0)))
+  else $error("%m: export request with T = 0, or misaligned");
+
+  a_rec_req_align :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_dma_rec_req_valid |-> (cmd_dma_rec_req.addr[5:0] == '0))
+  else $error("%m: record address not 64-byte aligned");
+
+endmodule
+
+bind msv_dma msv_dma_chk u_dma_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .axi_awid              (axi_awid),
+    .axi_awaddr            (axi_awaddr),
+    .axi_awlen             (axi_awlen),
+    .axi_awsize            (axi_awsize),
+    .axi_awburst           (axi_awburst),
+    .axi_awvalid           (axi_awvalid),
+    .axi_awready           (axi_awready),
+    .axi_wdata             (axi_wdata),
+    .axi_wstrb             (axi_wstrb),
+    .axi_wlast             (axi_wlast),
+    .axi_wvalid            (axi_wvalid),
+    .axi_wready            (axi_wready),
+    .axi_bvalid            (axi_bvalid),
+    .axi_bready            (axi_bready),
+    .axi_arid              (axi_arid),
+    .axi_araddr            (axi_araddr),
+    .axi_arlen             (axi_arlen),
+    .axi_arsize            (axi_arsize),
+    .axi_arburst           (axi_arburst),
+    .axi_arvalid           (axi_arvalid),
+    .axi_arready           (axi_arready),
+    .axi_rlast             (axi_rlast),
+    .axi_rvalid            (axi_rvalid),
+    .axi_rready            (axi_rready),
+    .cmd_dma_desc_req      (cmd_dma_desc_req),
+    .cmd_dma_desc_req_valid(cmd_dma_desc_req_valid),
+    .dma_cmd_desc_req_ready(dma_cmd_desc_req_ready),
+    .cmd_dma_pf_req        (cmd_dma_pf_req),
+    .cmd_dma_pf_req_valid  (cmd_dma_pf_req_valid),
+    .dma_cmd_pf_req_ready  (dma_cmd_pf_req_ready),
+    .cmd_dma_exp_req       (cmd_dma_exp_req),
+    .cmd_dma_exp_req_valid (cmd_dma_exp_req_valid),
+    .dma_cmd_exp_req_ready (dma_cmd_exp_req_ready),
+    .cmd_dma_rec_req       (cmd_dma_rec_req),
+    .cmd_dma_rec_req_valid (cmd_dma_rec_req_valid),
+    .dma_cmd_rec_req_ready (dma_cmd_rec_req_ready),
+    .dma_xbuf_rd_valid     (dma_xbuf_rd_valid),
+    .dma_chbuf_wr_valid    (dma_chbuf_wr_valid)
+);

@@ -1,0 +1,72 @@
+// Double-buffered export buffer, written a 64-bit word a cycle and read a 256-bit beat a cycle.
+// Each bank is four RAMs holding the words of one lane (word address mod 4), so a producer
+// writes a single word without a mask while msv_dma reads whole beats from the other bank.
+module msv_xbuf
+  import msv_pkg::*;
+#(
+    parameter int unsigned WORDS = 64
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           wr_valid,
+    input  logic                           wr_bank,
+    input  logic [      $clog2(WORDS)-1:0] wr_addr,
+    input  logic [                   63:0] wr_data,
+    input  logic                           rd_valid,
+    input  logic                           rd_bank,
+    input  logic [$clog2((WORDS+3)/4)-1:0] rd_beat,
+    output logic [         AXI_DATA_W-1:0] rd_data
+);
+
+  localparam int unsigned LANES_PER_BEAT = 4;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned BEATS = (WORDS + LANES_PER_BEAT - 1) / LANES_PER_BEAT;
+  localparam int unsigned BEAT_W = $clog2(BEATS);
+  localparam int unsigned WORD_ADDR_W = $clog2(WORDS);
+
+  logic [BEAT_W-1:0] wr_beat;
+  logic [1:0] wr_lane;
+  logic [WORD_W-1:0] bank_lane_data[2][LANES_PER_BEAT];
+  logic rd_bank_q;
+
+  assign wr_beat = BEAT_W'(wr_addr >> 2);
+  assign wr_lane = wr_addr[1:0];
+
+  // Bank by lane RAM array
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    for (genvar lane = 0; lane < LANES_PER_BEAT; lane++) begin : g_lane
+      msv_ram_1r1w #(
+          .WIDTH(WORD_W),
+          .DEPTH(BEATS)
+      ) u_ram (
+          .clk    (clk),
+          .wr_en  (wr_valid && (wr_bank == bank[0]) && (wr_lane == lane[1:0])),
+          .wr_addr(wr_beat),
+          .wr_data(wr_data),
+          .rd_en  (rd_valid && (rd_bank == bank[0])),
+          .rd_addr(rd_beat),
+          .rd_data(bank_lane_data[bank][lane])
+      );
+    end
+  end
+
+  // Output bank select
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_bank_q <= 1'b0;
+    end else if (rd_valid) begin
+      rd_bank_q <= rd_bank;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES_PER_BEAT; lane++) begin
+      rd_data[lane*WORD_W+:WORD_W] = bank_lane_data[rd_bank_q][lane];
+    end
+  end
+
+  if (WORD_ADDR_W < 3) begin : g_size_check
+    $error("msv_xbuf needs at least five words");
+  end
+
+endmodule

@@ -1,0 +1,54 @@
+// Export buffer checker
+module msv_xbuf_chk #(
+    parameter int unsigned WORDS = 64
+) (
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           wr_valid,
+    input logic                           wr_bank,
+    input logic [      $clog2(WORDS)-1:0] wr_addr,
+    input logic                           rd_valid,
+    input logic                           rd_bank,
+    input logic [$clog2((WORDS+3)/4)-1:0] rd_beat
+);
+
+  localparam int unsigned BEATS = (WORDS + 3) / 4;
+
+  // The assertions are disabled by the reset level, which Verilator counts as a synchronous use
+  /* verilator lint_off SYNCASYNCNET */
+
+  // Known controls
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wr_valid, rd_valid}))
+  else $error("%m: export buffer enable is unknown");
+
+  // Producer and DMA own opposite banks
+  a_bank_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_valid && rd_valid) |-> (wr_bank != rd_bank))
+  else $error("%m: write and read of bank %0d in one cycle", wr_bank);
+
+  // Ranges
+  a_wr_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (32'(wr_addr) < WORDS))
+  else $error("%m: word address %0d out of range", wr_addr);
+
+  a_rd_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (32'(rd_beat) < BEATS))
+  else $error("%m: beat %0d out of range", rd_beat);
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind msv_xbuf msv_xbuf_chk #(
+    .WORDS(WORDS)
+) u_xbuf_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .wr_valid(wr_valid),
+    .wr_bank (wr_bank),
+    .wr_addr (wr_addr),
+    .rd_valid(rd_valid),
+    .rd_bank (rd_bank),
+    .rd_beat (rd_beat)
+);
