@@ -101,7 +101,9 @@ only for the jobs that request it, so a write for any other job could land
 on a bank that is still being drained.
 
 Each export buffer holds 64-bit words in the order of the export in memory,
-so msv_dma streams beats without reordering. Word ``w`` lies in beat
+so msv_dma streams beats without reordering. The one exception is the beat
+of int16 shifts of the U export, which is the last beat of the buffer and
+is written to ``u_addr``, ahead of the columns. Word ``w`` lies in beat
 ``w / 4`` at bits ``64 × (w mod 4)``. A complex word carries the real part
 in bits 31:0 and the imaginary part in bits 63:32.
 

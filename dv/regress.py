@@ -70,7 +70,7 @@ def main():
     os.makedirs(LOGS, exist_ok=True)
     builds = read_list(os.path.join(ROOT, "dv", "regress_builds.list"))
     tests = read_list(os.path.join(ROOT, "dv", "regress.list"))
-    tb_list = os.path.join(ROOT, "dv", "tb", "tests.list")
+    tb_list = os.path.join(ROOT, "dv", "tb", "regression.list")
     if not args.quick and os.path.exists(tb_list):
         for line in open(tb_list):
             fields = line.split("#", 1)[0].split()

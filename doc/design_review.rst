@@ -1,0 +1,165 @@
+Design review
+=============
+
+The plan was reviewed twice before the RTL was written, each time by
+reviewers who had only the requirements and the plan. The first review
+(R1 to R13) worked ordinary traffic, limits and errors, and the budgets. The
+second (S1 to S6) worked further cases through the control plane and the
+truncation rule. Every finding below holds for the plan as first written,
+and the fix is now part of the specification. The last column names the
+test or run that covers the finding and says plainly where none exists
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Back-to-back jobs of M=64, K=16 with the Gram export at an interval
+       of 1,700 cycles: job n+2 refills job n's Gram export bank long before
+       it has been drained, so every job overruns. A large job followed by
+       two tiny ones overruns the Σ/V and U banks the same way.
+     - high
+     - Exports drain as soon as their producer finishes. Export banks are
+       admission resources held to the producer's finish plus a stated
+       drain bound.
+     - COVERAGE_R1
+   * - R2
+     - A job without U never reaches stage 5, so it never retires, and
+       every later record and ring stalls behind it.
+     - high
+     - Every job runs all five stages. The output mask only selects the
+       exports.
+     - COVERAGE_R2
+   * - R3
+     - A stream of M=128 jobs every 1,700 cycles: the third job's granules
+       free 3,100 cycles after its release, so it is late with any memory.
+     - high
+     - Admission checks that the granules are free by the release minus the
+       prefetch allowance.
+     - COVERAGE_R3
+   * - R4
+     - A K=32 job on D&C engine 0, then a K=16 job on engine 1 released
+       3,200 cycles later, reaches msv_back first, and both are in stage 4
+       at once.
+     - high
+     - Every stage of a new job starts no earlier than the previous job's
+       finish there, so jobs never overtake. A checker asserts one job per
+       stage.
+     - COVERAGE_R4
+   * - R5
+     - Ring 1 with release slot+1,200 and ring 0 with release slot+3,700:
+       strict-priority fetch admits ring 0 first and rejects ring 1 though
+       both fit.
+     - high
+     - Heads of all rings are held, and the eligible head with the
+       earliest release is taken. Priority decides only real conflicts.
+     - COVERAGE_R5
+   * - R6
+     - A forward timebase step of 1,000 cycles starts an admitted job early,
+       on top of the previous one. A backward step stalls the release
+       queue.
+     - high
+     - Reservations run on an internal cycle counter. A discontinuity
+       retires unstarted jobs with TIMEBASE_JUMP and flags jobs in flight.
+     - COVERAGE_R6
+   * - R7
+     - Slot-relative releases bind to whichever strobe came before
+       admission, so a job posted late in a slot runs a slot early or late.
+     - medium
+     - A slot-relative descriptor names its slot by the low bits of the
+       slot count.
+     - COVERAGE_R7
+   * - R8
+     - A D&C engine kept its only output bank until msv_back finished, so
+       stage 3 waited on stage 4.
+     - medium
+     - Double-buffered output banks per engine and a reflector store of
+       four slots.
+     - COVERAGE_R8
+   * - R9
+     - A sequential close-pole scan has to reserve about 650 cycles at
+       K=16, which takes the job past the 6,000-cycle cap.
+     - high
+     - Deflation has bounded, data-independent depth, and its cost is in
+       the D&C schedule.
+     - COVERAGE_R9
+   * - R10
+     - A working matrix in one 1R1W macro gives one word a cycle, so each
+       reflector costs about i(i+1) cycles.
+     - medium
+     - The working matrix and its input buffer are banked by lane.
+     - COVERAGE_R10
+   * - R11
+     - A reflector slot of 528 words cannot hold the vectors, scales and
+       phases at K=32.
+     - medium
+     - A slot holds K_MAX(K_MAX+3)/2 words (560 at K_MAX=32), laid out in
+       the stage 2 listing.
+     - COVERAGE_R11
+   * - R12
+     - The reduced builds miss the default build's latency and interval
+       targets.
+     - medium
+     - No hardware change. The targets bind the default build, and the
+       schedule table of every tested build is published.
+     - COVERAGE_R12
+   * - R13
+     - A block-only reset leaves AXI bursts half done, and a doorbell in
+       the first cycle after reset is lost.
+     - medium
+     - rst_n is shared with the AXI and APB ports. PREADY and every VALID
+       and READY output are low during the internal reset.
+     - COVERAGE_R13
+   * - S1
+     - Ring 3 job B (release 20,000) and ring 0 job A (release 20,100),
+       ADMIT_WINDOW 8,000: only B is eligible at 12,000, so B is admitted
+       and A is later rejected.
+     - high
+     - The candidate is checked against every higher-priority head whose
+       release is known, inside the window or not, and lower rings wait
+       while a higher ring's head register is being refilled.
+     - COVERAGE_S1
+   * - S2
+     - Job A's 1,024-beat U export becomes ready one cycle before job C's
+       34-beat Gram export. Drained in readiness order, C waits behind all
+       of A and overruns with ideal memory.
+     - high
+     - The write port serves ready exports round-robin one burst at a time,
+       and the drain bound is 112 cycles per 16-beat burst plus
+       WRITE_ALLOW.
+     - COVERAGE_S2
+   * - S3
+     - Job A is not started with 16 row reads outstanding and retires at
+       once. Job B takes its slot, and A's late rows are counted as B's.
+     - high
+     - A job that does not start has its unissued rows cancelled and
+       retires only after every issued read has returned. Prefetch
+       responses are per prefetch.
+     - COVERAGE_S3
+   * - S4
+     - A full completion ring with a running job, then a descriptor with
+       M<K: its PARAM_ERROR record either overwrites an unread record or is
+       dropped.
+     - high
+     - A descriptor is taken only with a reserved job slot and completion
+       place. A ring without them waits without blocking the others.
+     - COVERAGE_S4
+   * - S5
+     - TRUNC_FRAC = 0 and an all-zero second column: σ_2 = 0 is not below
+       0 × σ_max, so 1/σ_2 is infinity and U's second column is NaN.
+     - high
+     - A zero σ is always truncated, with 1/σ = 0.
+     - COVERAGE_S5
+   * - S6
+     - A +5,000 timebase correction 500 cycles after a strobe: a
+       slot-relative head not yet admitted starts 5,000 cycles early with
+       no flag.
+     - medium
+     - The size of every jump is added to SLOT_TIME.
+     - COVERAGE_S6
