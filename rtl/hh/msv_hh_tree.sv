@@ -1,0 +1,79 @@
+// Pairwise complex adder tree over the lanes.
+// A node whose right child starts at lane K or above passes its left child on. We do
+// that by adding -0, which returns every operator result unchanged, so the pass-through
+// costs no extra delay line.
+module msv_hh_tree
+  import msv_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic       [  K_W-1:0] job_k,
+    input  logic                   in_valid,
+    input  msv_cfp32_t [LANES-1:0] in_leaf,
+    output logic                   out_valid,
+    output msv_cfp32_t             out_sum
+);
+
+  localparam int unsigned LEVELS = $clog2(LANES);
+  localparam msv_fp32_t FP32_NEG_ZERO = 32'h8000_0000;
+
+  logic       [LEVELS:0]            level_valid;
+  msv_cfp32_t [LEVELS:0][LANES-1:0] level_sum;
+
+  assign level_valid[0] = in_valid;
+  assign level_sum[0]   = in_leaf;
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned NODES = LANES >> (level + 1);
+    // Every node of a level runs in step, so node 0 gives the level valid
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [NODES-1:0] node_valid;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    for (genvar node = 0; node < NODES; node++) begin : g_node
+      localparam int unsigned RIGHT_LANE = (2 * node + 1) << level;
+      logic       pass_left;
+      msv_cfp32_t right;
+
+      assign pass_left = ({1'b0, job_k} <= (K_W + 1)'(RIGHT_LANE));
+      assign right.re  = pass_left ? FP32_NEG_ZERO : level_sum[level][2*node+1].re;
+      assign right.im  = pass_left ? FP32_NEG_ZERO : level_sum[level][2*node+1].im;
+
+      msv_fp_add u_add_re (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_valid  (level_valid[level]),
+          .in_sub    (1'b0),
+          .in_a      (level_sum[level][2*node].re),
+          .in_b      (right.re),
+          .out_valid (node_valid[node]),
+          .out_result(level_sum[level+1][node].re)
+      );
+
+      // The real half of the node carries the valid
+      /* verilator lint_off PINCONNECTEMPTY */
+      msv_fp_add u_add_im (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_valid  (level_valid[level]),
+          .in_sub    (1'b0),
+          .in_a      (level_sum[level][2*node].im),
+          .in_b      (right.im),
+          .out_valid (),
+          .out_result(level_sum[level+1][node].im)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+    end
+
+    assign level_valid[level+1] = node_valid[0];
+
+    // Upper part of the level array is unused
+    for (genvar lane = NODES; lane < LANES; lane++) begin : g_unused
+      assign level_sum[level+1][lane] = '0;
+    end
+  end
+
+  assign out_valid = level_valid[LEVELS];
+  assign out_sum   = level_sum[LEVELS][0];
+
+endmodule
