@@ -202,7 +202,8 @@ package msv_pkg;
   localparam int unsigned SV_XADDR_W = $clog2(SV_WORDS);
   localparam int unsigned U_XADDR_W = $clog2(U_WORDS);
   localparam int unsigned U_BEATS = U_WORDS / 4;
-  localparam int unsigned XBEAT_W = $clog2(U_BEATS);
+  localparam int unsigned SV_BEATS = (SV_WORDS + 3) / 4;
+  localparam int unsigned XBEAT_W = $clog2((U_BEATS > SV_BEATS) ? U_BEATS : SV_BEATS);
 
   // msv_cmd to msv_dma requests and their replies
   typedef struct packed {

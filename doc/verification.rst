@@ -1,0 +1,303 @@
+Verification
+============
+
+Reference model
+---------------
+
+The reference model is a C transaction model of one job. It takes H and the
+job parameters and returns every value that the block exports (B, σ, 1/σ,
+V, U, the rank and the deflation count), bit for bit as the RTL must
+produce them. It is written from the specification only: the operator rules
+of ``doc/numerics.rst``, the five stage listings ``doc/ops_gram.rst``,
+``doc/ops_hh.rst``, ``doc/ops_dc.rst``, ``doc/ops_back.rst`` and
+``doc/ops_ubuild.rst``, and the latency functions of ``rtl/msv_sched_pkg.sv``.
+Each stage is its own C function that runs the operations of its listing in
+the listed order, so a unit testbench can check one stage alone and the
+top-level scoreboard can check a whole job.
+
+The FP32 operators are in ``dv/model/msv_fp.c``, one function per operator
+of the numerics page. We read subnormal operands as signed zeros, compute
+the result in binary64 and round it once to binary32. For add, subtract,
+multiply, divide and square root of binary32 operands this double rounding
+is innocuous (binary64 has more than 2 × 24 + 2 bits), and every such
+result is a normal binary64 number, so the tininess test can be made on
+the binary64 value. A result whose 24-bit rounding with an unbounded
+exponent lies below 2^-126 becomes a zero of its sign, and every NaN
+becomes 0x7fc00000. The code does not rely on the FTZ and DAZ bits of the
+host, but it must be compiled with ``-ffp-contract=off`` and run in the
+default round-to-nearest mode.
+
+The model is plain C11 in six files that can be listed on a Verilator
+command line. ``make model-lib`` also builds them into
+``build/model/libmsv_model.so`` for Python (ctypes), and
+``dv/model/msv_model_ctypes.py`` wraps that library for NumPy.
+
+Calling the model from a testbench
+----------------------------------
+
+A testbench includes ``dv/model/msv_model_dpi.svh`` inside its module or
+package and adds two variables of ``dv/model/rules.mk`` to its Verilator
+command line: ``$(MODEL_DPI_SRCS)`` (the C files with the DPI layer) and
+``$(MODEL_VERILATOR_FLAGS)`` (compiler flags and include path). It calls
+``msv_model_set_build(msv_pkg::M_MAX, msv_pkg::K_MAX)`` once, because the
+schedule and the parameter check depend on the build.
+
+Every array argument is an open array of ``int`` and must be a fixed-size
+unpacked array at least as long as the job needs. Each element is one
+32-bit word. An FP32 value is its bit pattern, and a complex value takes two
+elements, real part first. Every call returns a status: 0 for success and
+-1 for parameters outside the build or an array that is too short (the C
+side prints which).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Arguments after the status
+   * - ``msv_model_set_build``
+     - ``m_max``, ``k_max``
+   * - ``msv_model_latency``
+     - ``m``, ``k``, ``t``, ``iters``, ``stage``. Returns the cycles of stage
+       1 to 5, or of the whole job for stage 0, instead of a status
+   * - ``msv_model_job``
+     - ``m``, ``k``, ``t``, ``iters``, ``trunc_frac``, ``u_int16``, ``h[]``,
+       then outputs ``gram[]``, ``sigma[]``, ``inv_sigma[]``, ``v[]``,
+       ``u[]``, ``u_scale[]``, ``rank``, ``ndefl``
+   * - ``msv_model_stage_gram``
+     - ``m``, ``k``, ``h[]``, output ``gram[]``
+   * - ``msv_model_stage_hh``
+     - ``k``, ``gram[]``, outputs ``tdiag[]``, ``toff[]``, ``refl[]``
+   * - ``msv_model_stage_dc``
+     - ``k``, ``iters``, ``tdiag[]``, ``toff[]``, outputs ``lambda[]``,
+       ``qd[]``, ``ndefl``
+   * - ``msv_model_stage_back``
+     - ``k``, ``t``, ``trunc_frac``, ``lambda[]``, ``qd[]``, ``refl[]``,
+       outputs ``sigma[]``, ``inv_sigma[]``, ``v[]``, ``rank``
+   * - ``msv_model_stage_ub``
+     - ``m``, ``k``, ``t``, ``u_int16``, ``h[]``, ``v[]``, ``inv_sigma[]``,
+       outputs ``u[]``, ``u_scale[]``
+   * - ``msv_model_refl_written``
+     - ``k``, ``word``. Returns 1 if the Householder stage writes complex
+       word ``word`` of the reflector slot for a job of that K, else 0
+
+The arrays are dense for the job's own M, K and T, without the padding of
+the export layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Elements
+     - Order
+   * - ``h``
+     - M × K
+     - ``h[m·K + k]``, real part in bits 15:0 and imaginary part in 31:16
+   * - ``gram``
+     - K(K + 1)
+     - upper triangle row by row, as the Gram export
+   * - ``tdiag``, ``toff``
+     - K and K − 1
+     - d_0 … d_{K−1} and e_0 … e_{K−2}
+   * - ``refl``
+     - K(K + 3)
+     - reflector slot words of the stage 2 listing. Words the stage does
+       not write are left as the caller passed them
+   * - ``lambda``, ``qd``
+     - K and K × K
+     - Λ ascending, ``qd[r·K + c]`` = Q_D[r][c]
+   * - ``sigma``, ``inv_sigma``
+     - T each
+     - descending, +0 where truncated
+   * - ``v``
+     - 2 × K × T
+     - column by column, V[k][t] at ``2·(t·K + k)``
+   * - ``u``
+     - 2 × M × T
+     - column by column, U[m][t] at ``2·(t·M + m)``, FP32 words, or with
+       ``u_int16`` set the int16 parts sign-extended
+   * - ``u_scale``
+     - T
+     - the shift s_t of each int16 column, 0 in the FP32 format
+
+Checks of the model
+-------------------
+
+``make model-test`` runs the first four checks below, and
+``make model-test-dc-bounds`` and ``make accuracy`` run on their own
+because both fail on the known issue below. Each prints its figures and a
+final ``N passed, M failed`` line, and exits non-zero on any failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+   * - ``model-test-fp``
+     - Every operator against Berkeley SoftFloat (softfloatpy) with
+       round to nearest even and tininess after rounding, plus the flush,
+       DAZ and canonical NaN rules built on top. 100,000 operand sets per
+       operator: every pair of 32 corner values, random bit patterns,
+       cancellations, results near 2^-126 and near overflow, products just
+       below 2^-126 where tininess before and after rounding differ, ties
+       of the int40 conversion and halves of the int16 conversion.
+   * - ``model-test-dpi``
+     - On the default build, on M_MAX = 64, K_MAX = 16 and on M_MAX = 32,
+       K_MAX = 8: the model's
+       latency against ``msv_sched_pkg`` at every K, most M and T, and
+       seven iteration counts. The Gram stage against integer sums rounded
+       once by an integer-only conversion in the testbench. The U stage
+       with an identity V, where U must equal H, and its int16 format,
+       where each column must be H shifted so that its largest part lies
+       in [2^14, 2^15). Every stage called alone against the whole job.
+   * - ``model-test-stages``
+     - For 11 shapes from 1 × 1 to 128 × 32, three draws each: B equal to
+       the exact integer H^H H rounded once, T with the eigenvalues of B
+       within 1e-4, Q_T rebuilt from the reflector slot unitary with
+       B = Q_T T Q_T^H, Λ ascending, σ descending, U = H V Σ^-1 within
+       1e-5, the int16 U within half a step of U × 2^s with its largest
+       part in [2^14, 2^15), and the whole job equal to its stages. The
+       sort rule of stage 4 on NaN, infinities, signed zeros, a subnormal
+       and ties. The truncation rule
+       against its own float32 rendering. Degenerate channels (all zero,
+       −32768, duplicate columns, rank 2 of 8, equal-norm orthogonal
+       Walsh columns, a zero leading element, a single non-zero sample or
+       row) with no NaN or infinity, the expected rank, and deflations
+       where merges must deflate.
+   * - ``model-test-listing``
+     - A second rendering of the stage 2 to 5 listings in NumPy float32,
+       written apart from the C code, compared word for word with the
+       model: T, every written reflector word, Λ, Q_D, the deflation
+       count, σ, 1/σ, V, the rank, U in both formats and the int16
+       shifts, on eight random channels from
+       2 × 2 to 32 × 32 and on ten T matrices with close poles, where the
+       rotation tree runs. It flushes tiny results before rounding and
+       does not canonicalize NaNs, which only matters on inputs that
+       these cases do not reach.
+   * - ``model-test-dc-bounds``
+     - The bounds that need converged D&C roots, on the same channels and
+       on clustered T matrices: T Q_D = Q_D Λ, Q_D and V orthonormal and
+       B V = V Λ, all within 1e-4, and a directed 2 × 2 T.
+   * - ``accuracy``
+     - ``dv/accuracy/accuracy.py``, 200 i.i.d. Rayleigh draws per case at
+       0 dB SNR per link, iters = 10. The achievable rate with K = 16,
+       M = 128 from the post-processed SINR of U^H H V, and the capacity
+       after dimension reduction of 8 panels of M = 32, K = 32, T = 16,
+       each within 1 % of a float64 SVD. The worst max |V^H V − I| and
+       ‖BV − VΛ‖_F / ‖B‖_F of all jobs, each below 1e-4. Misses are
+       printed as a list.
+
+The harness quantizes each channel to int16 with 4,096 counts per unit
+amplitude. A real or imaginary part of a CN(0, 1) entry clips only beyond
+11 standard deviations, and a clipped sample stops the run as an error.
+Both the model and the float64 reference are scored on the quantized
+channel, so the difference is that of the decomposition alone.
+
+The latency of the model is a function of (M, K, T, iters) and the build
+only, because ``msv_model_latency`` takes no data. ``model-test-stages``
+also checks that it returns the same values before and after jobs on
+random, zero and saturated channels.
+
+Known issues
+------------
+
+The D&C listing misses the residual bound at iters = 10. An iteration
+rejects a step when ``tn`` lands on the end of the bracket, which happens
+once the root has converged and ``eta`` is below half an ulp of ``tau``,
+and it then bisects from a bracket that may be many iterations old. A
+converged root is thrown away and is not found again within the remaining
+iterations. With the listing as written, ``make accuracy`` measures a worst
+‖BV − VΛ‖_F / ‖B‖_F of 6.4e-4 for K = 16 and 1.0e-3 for M = K = 32, and
+``make model-test-dc-bounds`` fails 32 of its 292 checks. On a copy of the
+model that keeps ``tau`` when ``tn`` equals ``tau``, both residuals fall
+below 1e-6 and every check passes, so this is the change we propose for
+the listing.
+
+Top-level testbench
+-------------------
+
+The top-level testbench (``dv/tb``) drives ``msv_top`` only through its
+ports. It is a set of plain SystemVerilog classes in ``msv_tb_pkg``,
+compiled by Verilator with timing, assertions and DPI-C, around one top
+module ``msv_tb_top``. A test builds jobs, writes their channels and
+descriptors into the memory model, rings the doorbell over APB, and lets
+the firmware helpers collect the completion records. The scoreboard then
+checks each record and the exports in memory against the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Role
+   * - ``msv_tb_axi_memory``
+     - AXI4 slave with a sparse byte memory. Random ready and valid on every
+       channel, random read and write latencies, interleaving of read data
+       of different IDs, slow address ranges and SLVERR or DECERR by address
+       range. Responses of one ID stay in order. It checks the master
+       against the AXI rules of the interface specification.
+   * - ``msv_tb_apb_driver``
+     - APB4 master with random idle cycles, random PSTRB and PPROT (the
+       block ignores both) and a check that every access completes without
+       wait states outside reset.
+   * - ``msv_tb_time_generator``
+     - Timebase advancing by one a cycle from a random start, slot strobes
+       at a programmable period, and forward or backward jumps at a chosen
+       timebase value. It keeps the SLOT_TIME that the specification
+       predicts, including the correction by every jump.
+   * - ``msv_tb_firmware``
+     - Ring setup, descriptor and channel placement, doorbells, completion
+       polling through CRING_HEAD, and an interrupt handler that clears
+       IRQ_STATUS and collects records.
+   * - ``msv_tb_schedule``
+     - The admission rules of the interface specification on the timebase:
+       stage and engine reservations, granules and export banks with their
+       drain bound. Tests use it to place releases at the earliest
+       admissible cycle and to predict which jobs are rejected.
+   * - ``msv_tb_scoreboard``
+     - Runs ``msv_model_job`` for every job when it is posted and checks
+       every record field, the exports bit for bit and the per-ring order.
+   * - ``msv_tb_env``
+     - Reset, configuration, the cycle watchdog and the end-of-test checks
+       of the RC counters.
+
+Every write of the block must fall inside a byte range that the scoreboard
+has opened: the requested exports of a posted job (column by column, so
+the padding of V and U columns is closed) and the completion ring slots.
+Any other byte with its strobe set fails the test at once. When a record
+arrives, the job's ranges are closed again, so a late or repeated write is
+caught too. Bytes that the block never wrote are tracked separately from
+the data, which is how the scoreboard tells an untouched padding byte from
+one that happens to hold the expected value.
+
+For a job that ran, the scoreboard expects start_time to equal the
+release, finish_time − start_time to equal ``msv_model_latency`` (which
+must also equal ``msv_sched_pkg::lat_total``), wb_time to equal the
+timebase of the last write response of the job's exports (or finish_time
+when none was requested), DEADLINE_MISS exactly when wb_time is later than
+release_time plus the deadline, WRITE_BUS_ERROR exactly when one of its
+export bursts got an error response, and rank and ndefl from the model.
+A job that did not run must have zero times, rank and ndefl, and must
+not have written any export byte.
+
+The testbench is built with ``--x-assign unique --x-initial unique``, and
+every run uses ``+verilator+rand+reset+2`` with the test's seed. The cycle
+watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
+``cover`` line per cover point that it hit and ends with
+``N passed, M failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make tb-build``
+     - Builds ``build/tb/obj/msv_tb_top`` on the default build
+   * - ``make tb-run TEST=<name> SEED=<n>``
+     - Runs one test, log in ``build/tb/logs``
+   * - ``make tb-test``
+     - Runs ``dv/tb/regression.list`` in parallel and lists the cover
+       points of the test plan that no test hit
+   * - ``make tb-latency``
+     - The latency test at the requirements' counts, 2,000 random and 200
+       degenerate channels for each of the two shapes
+   * - ``make tb-lint``
+     - Verible lint of the testbench sources

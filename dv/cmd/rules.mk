@@ -1,0 +1,29 @@
+# msv_cmd and msv_regs: unit testbench, lint, header check and formal proofs
+
+CMD_BUILD := build/cmd
+CMD_RTL := rtl/msv_pkg.sv rtl/msv_sched_pkg.sv $(shell cat rtl/ctrl/cmd_files.f)
+CMD_CHK := rtl/ctrl/msv_cmd_chk.sv rtl/ctrl/msv_regs_chk.sv
+CMD_TB := dv/cmd/tb_cmd.sv
+CMD_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+  -CFLAGS "-O2" +incdir+dv/cmd --top-module tb_cmd
+
+.PHONY: cmd-test cmd-lint cmd-formal cmd-header
+
+cmd-test: cmd-header
+	@mkdir -p $(CMD_BUILD)
+	verilator $(CMD_VFLAGS) --Mdir $(CMD_BUILD)/obj_tb $(CMD_RTL) $(CMD_CHK) $(CMD_TB) > $(CMD_BUILD)/build.log 2>&1 \
+	  || (tail -30 $(CMD_BUILD)/build.log; exit 1)
+	$(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+7 +verilator+quiet > $(CMD_BUILD)/tb.log; status=$$?; grep -E "^(tb_cmd|FAIL|  )" $(CMD_BUILD)/tb.log; exit $$status
+	@python3 dv/cmd/check_result.py $(CMD_BUILD)/tb.log
+
+cmd-lint:
+	verilator --lint-only -Wall --top-module msv_cmd $(CMD_RTL) dv/cmd/cmd_lint.vlt
+	verilator --lint-only -Wall --top-module msv_regs $(CMD_RTL) dv/cmd/cmd_lint.vlt
+	verilator --lint-only -Wall --assert --timing --top-module msv_cmd $(CMD_RTL) $(CMD_CHK) dv/cmd/cmd_lint.vlt
+	slang -q --top msv_cmd $(CMD_RTL) $(CMD_CHK)
+
+cmd-header:
+	python3 dv/cmd/check_header.py rtl/ctrl/msv_regs.sv sw/msv_regs.h doc/interface.rst
+
+cmd-formal:
+	python3 formal/cmd/run_formal.py

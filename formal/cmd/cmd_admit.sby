@@ -1,0 +1,25 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 14
+cover: mode cover
+cover: depth 12
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_calc.sv msv_cmd_admit.sv msv_cmd_admit_formal.sv --top msv_cmd_admit_formal
+prep -top msv_cmd_admit_formal
+
+[files]
+../../rtl/msv_pkg.sv
+../../rtl/msv_sched_pkg.sv
+../../rtl/ctrl/msv_ctrl_pkg.sv
+../../rtl/ctrl/msv_cmd_calc.sv
+../../rtl/ctrl/msv_cmd_admit.sv
+msv_cmd_admit_formal.sv

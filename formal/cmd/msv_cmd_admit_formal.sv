@@ -1,0 +1,134 @@
+// Formal harness of selection and admission: the admitted schedule and its reservations
+module msv_cmd_admit_formal
+  import msv_pkg::*;
+  import msv_sched_pkg::*;
+  import msv_ctrl_pkg::*;
+(
+    input logic                        clk,
+    input msv_regs_cfg_t               regs_cmd_cfg,
+    input logic          [CYCLE_W-1:0] time_now,
+    input logic          [CYCLE_W-1:0] time_offset,
+    input logic                        time_jump,
+    input msv_head_t     [  RINGS-1:0] fetch_admit_head,
+    input logic          [  RINGS-1:0] fetch_admit_refilling
+);
+
+  localparam int unsigned TIME_BITS = 12;
+
+  logic rst_n;
+  logic init_q = 1'b1;
+  logic admit_fetch_take;
+  logic [RING_W-1:0] admit_fetch_take_ring;
+  logic admit_jobs_valid;
+  msv_decision_t admit_jobs_decision;
+  msv_resv_t admit_resv;
+
+  always_ff @(posedge clk) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  msv_cmd_admit u_admit (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_cmd_cfg         (regs_cmd_cfg),
+      .time_now             (time_now),
+      .time_offset          (time_offset),
+      .time_jump            (time_jump),
+      .fetch_admit_head     (fetch_admit_head),
+      .fetch_admit_refilling(fetch_admit_refilling),
+      .admit_fetch_take     (admit_fetch_take),
+      .admit_fetch_take_ring(admit_fetch_take_ring),
+      .admit_jobs_valid     (admit_jobs_valid),
+      .admit_jobs_decision  (admit_jobs_decision),
+      .admit_resv           (admit_resv)
+  );
+
+  // Heads hold their descriptor until taken, time and offset behave as msv_cmd_time makes them
+  msv_head_t [RINGS-1:0] head_q;
+  logic [RINGS-1:0] taken_q;
+  logic [CYCLE_W-1:0] now_q;
+  logic [CYCLE_W-1:0] offset_q;
+  logic jump_q;
+  logic [31:0] prefetch_allow_q;
+  logic [31:0] write_allow_q;
+
+  always_ff @(posedge clk) begin
+    head_q <= fetch_admit_head;
+    now_q <= time_now;
+    offset_q <= time_offset;
+    jump_q <= time_jump;
+    prefetch_allow_q <= regs_cmd_cfg.prefetch_allow;
+    write_allow_q <= regs_cmd_cfg.write_allow;
+    for (int r = 0; r < RINGS; r++) begin
+      taken_q[r] <= admit_fetch_take && (admit_fetch_take_ring == RING_W'(r));
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !init_q) begin
+      assume (time_now == now_q + 1'b1);
+      if (!jump_q) assume (time_offset == offset_q);
+      assume (regs_cmd_cfg.prefetch_allow == prefetch_allow_q);
+      assume (regs_cmd_cfg.write_allow == write_allow_q);
+      for (int r = 0; r < RINGS; r++) begin
+        if (head_q[r].valid && !taken_q[r]) begin
+          assume (fetch_admit_head[r].valid && (fetch_admit_head[r].desc == head_q[r].desc)
+              && (fetch_admit_head[r].release_time == head_q[r].release_time));
+        end
+      end
+    end
+    assume (time_now[CYCLE_W-1:TIME_BITS] == '0);
+    assume (time_offset[CYCLE_W-1:TIME_BITS] == '0);
+    assume (regs_cmd_cfg.prefetch_allow[31:TIME_BITS] == '0);
+    assume (regs_cmd_cfg.write_allow[31:TIME_BITS] == '0);
+    for (int r = 0; r < RINGS; r++) begin
+      assume (fetch_admit_head[r].release_time[CYCLE_W-1:TIME_BITS] == '0);
+    end
+  end
+
+  msv_sched_t s;
+  msv_desc_t d;
+  msv_resv_t v;
+  logic admitted;
+
+  assign s = u_admit.cand_sched_q;
+  assign d = u_admit.cand_desc_q;
+  assign v = u_admit.resv_q;
+  assign admitted = admit_jobs_valid && (admit_jobs_decision.outcome == OUTCOME_OK);
+
+  always_comb begin
+    if (rst_n) begin
+      // Only a head that is there is taken
+      if (admit_fetch_take) assert (head_q[admit_fetch_take_ring].valid || fetch_admit_head[admit_fetch_take_ring].valid);
+      // Admitted jobs have parameters in range
+      if (admitted) begin
+        assert ((d.k >= 8'd1) && (d.k <= 8'(K_MAX)) && (d.m >= d.k) && (d.m <= 8'(M_MAX))
+            && (d.t >= 8'd1) && (d.t <= d.k) && (d.iters != '0));
+      end
+      // Stage 1 starts at the release, each stage after the previous one's latency
+      if (admitted) begin
+        assert ((s.stage1_start == u_admit.cand_release_q + time_offset)
+            && (s.stage2_start - s.stage1_start == CYCLE_W'(lat_gram(int'(d.m), int'(d.k))))
+            && (s.stage3_start - s.stage2_start == CYCLE_W'(lat_hh(int'(d.k))))
+            && (s.stage4_start - s.stage3_start == CYCLE_W'(lat_dc(int'(d.k), int'(d.iters))))
+            && (s.stage5_start - s.stage4_start == CYCLE_W'(lat_back(int'(d.k), int'(d.t))))
+            && (s.stage5_finish - s.stage5_start == CYCLE_W'(lat_ub(int'(d.m), int'(d.k), int'(d.t)))));
+      end
+      // No stage or engine is given a job before the previous one there has finished
+      if (admitted) begin
+        assert (cycle_ge(s.stage1_start, v.stage1_free) && cycle_ge(s.stage2_start, v.stage2_free)
+            && cycle_ge(s.stage3_start, v.engine_free[v.seq[0]])
+            && cycle_ge(s.stage4_start, v.stage4_free) && cycle_ge(s.stage5_start, v.stage5_free));
+      end
+      // The release leaves room for the prefetch
+      if (admitted) assert (cycle_ge(s.stage1_start, time_now + CYCLE_W'(prefetch_allow_q) + CYCLE_W'(32) - CYCLE_W'(4)));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (admitted);
+      cover (admit_jobs_valid && (admit_jobs_decision.outcome == OUTCOME_RELEASE_CONFLICT));
+    end
+  end
+
+endmodule

@@ -1,0 +1,194 @@
+// Schedule calculator: stage starts, finishes and export bank ends of one job.
+// The stage latencies come from the msv_sched_pkg functions, and the sums are split
+// over five register stages so no add chain is longer than two 64-bit adds.
+module msv_cmd_calc
+  import msv_pkg::*;
+  import msv_sched_pkg::*;
+  import msv_ctrl_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     calc_flush,
+    input  logic                     admit_calc_valid,
+    input  msv_desc_t                admit_calc_desc,
+    input  logic       [CYCLE_W-1:0] admit_calc_release,
+    input  logic       [       31:0] admit_calc_prefetch_allow,
+    input  logic       [       31:0] admit_calc_write_allow,
+    output logic                     calc_admit_valid,
+    output msv_sched_t               calc_admit_sched
+);
+
+  localparam int unsigned STAGES = 5;
+  localparam int unsigned OFFSET_W = 40;
+  localparam int unsigned LEAD_MARGIN = 32;
+
+  typedef struct packed {
+    logic [CYCLE_W-1:0] release_time;
+    logic [OFFSET_W-1:0] lat1;
+    logic [OFFSET_W-1:0] lat2;
+    logic [OFFSET_W-1:0] lat3;
+    logic [OFFSET_W-1:0] lat4;
+    logic [OFFSET_W-1:0] lat5;
+    logic [OFFSET_W-1:0] drain_gram;
+    logic [OFFSET_W-1:0] drain_sv;
+    logic [OFFSET_W-1:0] drain_u;
+    logic [OFFSET_W-1:0] prefetch_allow;
+    logic [2:0] granules;
+    logic want_gram;
+    logic want_sv;
+    logic want_u;
+  } lat_t;
+
+  typedef struct packed {
+    logic [CYCLE_W-1:0] release_time;
+    logic [OFFSET_W-1:0] off2;
+    logic [OFFSET_W-1:0] off3;
+    logic [OFFSET_W-1:0] off4;
+    logic [OFFSET_W-1:0] off5;
+    logic [OFFSET_W-1:0] off_finish;
+    logic [OFFSET_W-1:0] off_gram;
+    logic [OFFSET_W-1:0] off_sv;
+    logic [OFFSET_W-1:0] off_u;
+    logic [OFFSET_W-1:0] prefetch_allow;
+    logic [2:0] granules;
+    logic want_gram;
+    logic want_sv;
+    logic want_u;
+  } offset_t;
+
+  logic [STAGES-1:0] valid_q;
+  // Only the job dimensions and output mask of the descriptor are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  msv_desc_t desc_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CYCLE_W-1:0] release_s1;
+  logic [OFFSET_W-1:0] prefetch_allow_s1;
+  logic [OFFSET_W-1:0] write_allow_s1;
+  lat_t lat_s2;
+  offset_t part_s3;
+  offset_t off_s4;
+  msv_sched_t sched_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else if (calc_flush) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], admit_calc_valid};
+    end
+  end
+
+  // Inputs
+  always_ff @(posedge clk) begin
+    if (admit_calc_valid) begin
+      desc_s1 <= admit_calc_desc;
+      release_s1 <= admit_calc_release;
+      prefetch_allow_s1 <= OFFSET_W'(admit_calc_prefetch_allow);
+      write_allow_s1 <= OFFSET_W'(admit_calc_write_allow);
+    end
+  end
+
+  // Stage latencies and drain bounds
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      int unsigned m;
+      int unsigned k;
+      int unsigned t;
+      int unsigned iters;
+      logic want_sigma;
+      logic want_v;
+      m = int'(desc_s1.m);
+      k = int'(desc_s1.k);
+      t = int'(desc_s1.t);
+      iters = int'(desc_s1.iters);
+      want_sigma = desc_s1.out_mask[OUT_SIGMA];
+      want_v = desc_s1.out_mask[OUT_V];
+      lat_s2.release_time <= release_s1;
+      lat_s2.lat1 <= OFFSET_W'(lat_gram(m, k));
+      lat_s2.lat2 <= OFFSET_W'(lat_hh(k));
+      lat_s2.lat3 <= OFFSET_W'(lat_dc(k, iters));
+      lat_s2.lat4 <= OFFSET_W'(lat_back(k, t));
+      lat_s2.lat5 <= OFFSET_W'(lat_ub(m, k, t));
+      lat_s2.drain_gram <= OFFSET_W'(drain_cycles(beats_gram(desc_s1.k))) + write_allow_s1;
+      lat_s2.drain_sv <= OFFSET_W'(drain_cycles(
+          beats_sv(desc_s1.k, desc_s1.t, want_sigma, want_v)
+      )) + write_allow_s1;
+      lat_s2.drain_u <= OFFSET_W'(drain_cycles(
+          beats_u(desc_s1.m, desc_s1.t, desc_s1.u_int16)
+      )) + write_allow_s1;
+      lat_s2.prefetch_allow <= prefetch_allow_s1;
+      lat_s2.granules <= 3'((desc_s1.m + 8'(GRANULE_ROWS - 1)) >> $clog2(GRANULE_ROWS));
+      lat_s2.want_gram <= desc_s1.out_mask[OUT_GRAM];
+      lat_s2.want_sv <= want_sigma || want_v;
+      lat_s2.want_u <= desc_s1.out_mask[OUT_U];
+    end
+  end
+
+  // Partial sums
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      part_s3.release_time <= lat_s2.release_time;
+      part_s3.off2 <= lat_s2.lat1;
+      part_s3.off3 <= lat_s2.lat1 + lat_s2.lat2;
+      part_s3.off4 <= lat_s2.lat3;
+      part_s3.off5 <= lat_s2.lat3 + lat_s2.lat4;
+      part_s3.off_finish <= lat_s2.lat5;
+      part_s3.off_gram <= lat_s2.lat1 + lat_s2.drain_gram;
+      part_s3.off_sv <= lat_s2.drain_sv;
+      part_s3.off_u <= lat_s2.lat5 + lat_s2.drain_u;
+      part_s3.prefetch_allow <= lat_s2.prefetch_allow;
+      part_s3.granules <= lat_s2.granules;
+      part_s3.want_gram <= lat_s2.want_gram;
+      part_s3.want_sv <= lat_s2.want_sv;
+      part_s3.want_u <= lat_s2.want_u;
+    end
+  end
+
+  // Offsets from the release
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      off_s4.release_time <= part_s3.release_time;
+      off_s4.off2 <= part_s3.off2;
+      off_s4.off3 <= part_s3.off3;
+      off_s4.off4 <= part_s3.off3 + part_s3.off4;
+      off_s4.off5 <= part_s3.off3 + part_s3.off5;
+      off_s4.off_finish <= part_s3.off3 + part_s3.off5 + part_s3.off_finish;
+      off_s4.off_gram <= part_s3.off_gram;
+      off_s4.off_sv <= part_s3.off3 + part_s3.off5 + part_s3.off_sv;
+      off_s4.off_u <= part_s3.off3 + part_s3.off5 + part_s3.off_u;
+      off_s4.prefetch_allow <= part_s3.prefetch_allow;
+      off_s4.granules <= part_s3.granules;
+      off_s4.want_gram <= part_s3.want_gram;
+      off_s4.want_sv <= part_s3.want_sv;
+      off_s4.want_u <= part_s3.want_u;
+    end
+  end
+
+  // Absolute cycles
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      logic [CYCLE_W-1:0] r;
+      r = off_s4.release_time;
+      sched_s5.stage1_start <= r;
+      sched_s5.stage2_start <= r + CYCLE_W'(off_s4.off2);
+      sched_s5.stage3_start <= r + CYCLE_W'(off_s4.off3);
+      sched_s5.stage4_start <= r + CYCLE_W'(off_s4.off4);
+      sched_s5.stage5_start <= r + CYCLE_W'(off_s4.off5);
+      sched_s5.stage5_finish <= r + CYCLE_W'(off_s4.off_finish);
+      sched_s5.gram_end <= r + CYCLE_W'(off_s4.off_gram);
+      sched_s5.sv_end <= r + CYCLE_W'(off_s4.off_sv);
+      sched_s5.u_end <= r + CYCLE_W'(off_s4.off_u);
+      sched_s5.lead_limit <= r - CYCLE_W'(off_s4.prefetch_allow) - CYCLE_W'(LEAD_MARGIN);
+      sched_s5.prefetch_limit <= r - CYCLE_W'(off_s4.prefetch_allow);
+      sched_s5.granules <= off_s4.granules;
+      sched_s5.want_gram <= off_s4.want_gram;
+      sched_s5.want_sv <= off_s4.want_sv;
+      sched_s5.want_u <= off_s4.want_u;
+    end
+  end
+
+  assign calc_admit_valid = valid_q[STAGES-1];
+  assign calc_admit_sched = sched_s5;
+
+endmodule
