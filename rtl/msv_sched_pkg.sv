@@ -1,0 +1,102 @@
+// Stage latencies of the schedule table, in cycles from a stage's start pulse to its done pulse
+package msv_sched_pkg;
+  import msv_pkg::*;
+
+  localparam int unsigned LAT_W = 16;
+
+  // ceil(log2(k)) for 1 <= k <= 64
+  function automatic int unsigned clog2_small(input int unsigned k);
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned step = 0; step < 7; step++) begin
+      if ((1 << step) < k) levels = step + 1;
+    end
+    return levels;
+  endfunction
+
+  // Stage 1, msv_gram
+  function automatic int unsigned lat_gram(input int unsigned m, input int unsigned k);
+    int unsigned entries;
+    int unsigned passes;
+    int unsigned period;
+    entries = (k * (k + 1)) >> 1;
+    passes  = 1;
+    for (int unsigned pass = 1; pass < K_MAX; pass++) begin
+      if (entries > pass * GRAM_LANES) passes = pass + 1;
+    end
+    period = (m > GRAM_LANES) ? m : GRAM_LANES;
+    return (passes - 1) * period + m + (entries - (passes - 1) * GRAM_LANES) + 9;
+  endfunction
+
+  // Stage 2, msv_hh
+  function automatic int unsigned lat_hh(input int unsigned k);
+    int unsigned levels;
+    case (LANES)
+      8: levels = 3;
+      16: levels = 4;
+      default: levels = 5;
+    endcase
+    if (k < 2) return 4;
+    return 4 + (k - 1) * (64 + 4 * levels) + ((k * (k - 1)) >> 1);
+  endfunction
+
+  // Stage 3, one D&C engine
+  function automatic int unsigned lat_dc(input int unsigned k, input int unsigned iters);
+    int unsigned levels;
+    int unsigned cycles;
+    int unsigned block;
+    levels = clog2_small(k);
+    cycles = 3 * k + 10;
+    for (int unsigned level = 1; level <= 6; level++) begin
+      block = 1 << level;
+      if (level <= levels) begin
+        cycles += 8 * block + 140 + 44 * level + level * block + iters * (block + 52) +
+                  ((block * block) >> 1);
+      end
+    end
+    return cycles;
+  endfunction
+
+  // Stage 4, msv_back
+  function automatic int unsigned lat_back(input int unsigned k, input int unsigned t);
+    int unsigned sort_cycles;
+    int unsigned sorted;
+    int unsigned first;
+    int unsigned period;
+    int unsigned out_start;
+    case (LANES)
+      8: sort_cycles = 3;
+      16: sort_cycles = 5;
+      default: sort_cycles = 8;
+    endcase
+    sorted = 2 + sort_cycles;
+    first = (k + 6 > sorted) ? k + 6 : sorted;
+    period = 17 + 2 * clog2_small(k);
+    if (t > period) period = t;
+    if (k + 1 > period) period = k + 1;
+    out_start = first + (k - 1) * period;
+    if (sorted + 17 + t > out_start) out_start = sorted + 17 + t;
+    return out_start + k * t + 3;
+  endfunction
+
+  // Stage 5, msv_ubuild
+  function automatic int unsigned lat_ub(input int unsigned m, input int unsigned k,
+                                          input int unsigned t);
+    int unsigned rows;
+    int unsigned group_log2;
+    int unsigned passes;
+    int unsigned last_groups;
+    rows = (m + 3) & ~32'd3;
+    group_log2 = (k > K_MAX / 2) ? 0 : (k > K_MAX / 4) ? 1 : 2;
+    passes = (t + (1 << group_log2) - 1) >> group_log2;
+    last_groups = t - ((passes - 1) << group_log2);
+    return passes * rows + last_groups * (rows >> 2) + CHBUF_RD_LAT + LAT_I2F + LAT_CMAC
+        + $clog2(K_MAX) * LAT_ADD + LAT_MUL + LAT_F2I + 4;
+  endfunction
+
+  function automatic int unsigned lat_total(input int unsigned m, input int unsigned k,
+                                             input int unsigned t, input int unsigned iters);
+    return lat_gram(m, k) + lat_hh(k) + lat_dc(k, iters) + lat_back(k, t) + lat_ub(m, k, t);
+  endfunction
+
+endpackage
