@@ -1,0 +1,430 @@
+Stage 3 operations (divide and conquer)
+=======================================
+
+The D&C stage computes the eigenvalues Λ and the eigenvectors Q_D of the
+real symmetric tridiagonal T that msv_hh produces, so that T = Q_D Λ Q_D^T.
+It follows the divide-and-conquer diagonalization of "Highly Parallel
+Singular Value Decomposition for Low-Latency MIMO Processing" (section
+"Diagonalization of the Real-valued Tridiagonal Matrix T"). We tear T down
+to 1 × 1 leaves in one step and then merge pairs of neighbouring blocks over
+ceil(log2 K) levels. Every merge deflates, solves its secular equation with
+one root per lane, and forms the merged eigenvectors from the rank-one
+vector recomputed from the roots. Every level runs a fixed number of cycles,
+and the data only decides what a lane computes.
+
+Every value below is FP32 and every operation is one of the operators of
+the numerics page: ``add``, ``sub``, ``mul``, ``div``, ``recip`` and
+``sqrt``. The helpers below are exact and need no operator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Helper
+     - Meaning
+   * - ``neg(x)``, ``abs(x)``
+     - flip or clear bit 31
+   * - ``lt(x, y)``
+     - ``msv_pkg::fp32_lt``, x < y with both zeros (and subnormal patterns)
+       equal to zero, valid for non-NaN operands
+   * - ``le(x, y)``
+     - ``!lt(y, x)``
+   * - ``is_zero(x)``, ``is_nan(x)``
+     - exponent field zero, NaN pattern
+   * - ``maxabs(x, y)``
+     - ``abs(y)`` if ``lt(abs(x), abs(y))``, otherwise ``abs(x)``
+
+The constants are ``ONE`` (0x3f800000), ``HALF`` (0x3f000000), ``TWO``
+(0x40000000), ``FOUR`` (0x40800000) and ``TOL_C`` (0x35800000, which is
+2^-20).
+
+Input and tearing
+-----------------
+
+The engine copies d_0 … d_{K−1} and e_0 … e_{K−2} from the T buffer at its
+start. Entries that the Householder stage did not write for this job are
+never read. We take e_{−1} = e_{K−1} = +0. Every lane i starts as a 1 × 1
+block whose torn diagonal entry is its eigenvalue and whose eigenvector is
+the unit vector:
+
+.. code-block:: text
+
+   lam_i  = sub(sub(d_i, e_{i-1}), e_i)          i = 0 .. K-1
+   Q[r][i] = (r == i) ? ONE : +0
+
+Lane i holds λ_i (``lam_i``) and column i of Q, indexed by the global row r.
+Both stay in lane i for the whole job.
+
+Split tree
+----------
+
+The job has nlev = ceil(log2 K) levels (none for K = 1). At level l, from 1
+to nlev, the block size is B = 2^l and block b covers the lanes
+s = b·B to min(s + B, K) − 1, so only the last block can be short. Its left
+child covers s to s + B/2 − 1 and its right child the rest. If the right
+child is empty (s + B/2 ≥ K), the block passes through the level unchanged
+and counts no deflation. Otherwise the block is merged with
+
+.. code-block:: text
+
+   H   = B/2                L1 = H
+   L   = min(B, K - s)      L2 = L - H
+   n   = s + H - 1          rho = e_n
+
+For example K = 6 has three levels. Level 1 merges {0,1}, {2,3} and {4,5},
+level 2 merges {0..3} and passes {4,5} through, and level 3 merges {0..3}
+with {4,5} (L = 6). Every merged block of a level runs the steps below at
+the same time, on its own lanes. Below, positions p, j, i and k run from 0
+to L − 1 within one block, and lane s + p is the lane of position p.
+
+Merge step 1: sort
+------------------
+
+The poles are the current eigenvalues of the block's lanes. Each lane c of
+the block (c = 0 .. L − 1, lane s + c) gets its rank, with ties going to
+the lower lane:
+
+.. code-block:: text
+
+   pos(c) = #{ c2 : lt(lam_{s+c2}, lam_{s+c}) } + #{ c2 < c : lam_{s+c2} "equal" lam_{s+c} }
+
+where "equal" means that neither ``lt`` holds. Then, for every position
+p = pos(c):
+
+.. code-block:: text
+
+   src(p) = c
+   d_p    = lam_{s+c}
+   z_p    = (c < H) ? Q[n][s+c] : Q[n+1][s+c]
+
+so z is the last row of the left child and the first row of the right
+child, carried to the sorted order. The children need not be sorted.
+
+Merge step 2: tolerance and small weights
+-----------------------------------------
+
+.. code-block:: text
+
+   dmax  = maxabs over d_0 .. d_{L-1}
+   zmax  = maxabs over z_0 .. z_{L-1}
+   tol   = mul(TOL_C, maxabs(dmax, mul(rho, zmax)))
+   rz_p  = mul(rho, z_p)
+   live_p = lt(tol, abs(rz_p))
+
+A position with ``live_p`` false is deflated by its small weight. The
+maxima are exact, so their order is free. Note that every rz_p is zero
+when rho is zero, so a block with a zero off-diagonal deflates completely,
+even when tol is zero too.
+
+Merge step 3: close poles
+-------------------------
+
+Close live poles are rotated together on a tree of fixed depth l over the
+positions, not by the sequential scan of LAPACK's ``dlaed2``. Every group
+of the tree keeps the lowest and the highest live position it contains
+(or none). At tree step t (t = 0 .. l − 1) the positions are cut into
+groups of 2^(t+1) starting at position 0. The left half of a group is its
+first 2^t positions and the right half the rest, which can be short or
+empty. If both halves hold a live position, the pair i = highest live of
+the left half and j = lowest live of the right half is tested with the
+values that d and z have at that moment:
+
+.. code-block:: text
+
+   tg   = sub(d_j, d_i)
+   zz   = add(mul(z_i, z_i), mul(z_j, z_j))
+   tau  = sqrt(zz)
+   r    = recip(tau)
+   c    = mul(z_j, r)
+   sn   = mul(z_i, r)
+   cc   = mul(c, c)
+   ss   = mul(sn, sn)
+   test = mul(mul(tg, c), sn)
+   close = !is_nan(test) && le(abs(test), tol)
+   if close:
+       d_i' = add(mul(d_i, cc), mul(d_j, ss))
+       d_j' = add(mul(d_i, ss), mul(d_j, cc))
+       z_i' = +0,  z_j' = tau,  live_i' = false
+       record rotation (t, i, j, c, sn)
+
+The pairs of one step are disjoint, so they run in parallel. The new group
+keeps the lowest live position of the left half (or of the right half when
+the left half has none left) and the highest live position of the right
+half (or of the left half when the right half has none). A run of m equal
+live poles collapses into its highest position in ceil(log2 m) steps or
+fewer. For example the positions 0 to 3 with equal poles and weights
+rotate 0 into 1 and 2 into 3 at step 0, and 1 into 3 at step 1.
+
+The number of deflations of the block is the number of positions that are
+not live after this step (small weights and rotated poles). ``ndefl`` of
+the job is the sum over all merged blocks of all levels.
+
+Merge step 4: secular equation setup
+------------------------------------
+
+The live positions form the set S. The weights, the upper bound of the last
+root and the neighbours of every live position are
+
+.. code-block:: text
+
+   w_j   = mul(rho, mul(z_j, z_j))          j in S
+   sumw  = SUM(w_j, j in S)
+   next(p) = lowest live position above p, or none
+   prev(p) = highest live position below p, or none
+
+``SUM`` is the lane sum used by every pass of the stage. It visits j = 0 to
+B − 1 in order and adds the term of position j into one of two partial sums
+by the parity of j, both starting at +0, and ends with
+``add(even, odd)``. A term that is not in the set (or j ≥ L) is skipped.
+Skipping is the same as adding +0, because a partial sum that starts at
++0 can never become −0.
+
+Every live position p owns one root. The root is interior if next(p)
+exists and it is the last root otherwise. Its model poles are
+(P1, P2) = (p, next(p)) for an interior root, (prev(p), p) for the last
+root, and (p, p) for the last root of a block with one live position. The
+secular function at λ = d_o + tau for the origin o is evaluated by the
+pass EVAL(o, tau):
+
+.. code-block:: text
+
+   delta_j = sub(sub(d_j, d_o), tau)                    j in S
+   rj      = recip(delta_j)
+   t_j     = mul(w_j, rj)
+   u_j     = mul(t_j, rj)
+   psi     = SUM(t_j, j in S, j <= P1)
+   phi     = SUM(t_j, j in S, j >  P1)
+   dpsi    = SUM(u_j, j in S, j <= P1)
+   dphi    = SUM(u_j, j in S, j >  P1)
+   f       = add(add(psi, phi), ONE)
+   fp      = add(dpsi, dphi)
+   a       = delta_{P1},  b = delta_{P2}
+
+The origin, the bracket [lo, hi] of tau and the start value come from one
+evaluation at the middle of the interval, with the lower pole as origin:
+
+.. code-block:: text
+
+   gap  = interior ? sub(d_next(p), d_p) : sumw
+   mid  = mul(gap, HALF)
+   fmid = f of EVAL(p, mid)
+   if interior and le(+0, fmid):   o = p,       lo = +0,        hi = mid
+   if interior and lt(fmid, +0):   o = next(p), lo = neg(mid),  hi = +0
+   if last and le(+0, fmid):       o = p,       lo = +0,        hi = mid
+   if last and lt(fmid, +0):       o = p,       lo = mid,       hi = gap
+   tau  = mul(add(lo, hi), HALF)
+
+so the origin is the nearer pole and the differences d_j − λ are formed
+without cancellation.
+
+Merge step 5: iterations
+------------------------
+
+Every live lane runs exactly ``iters`` iterations of the middle-way
+rational interpolation (the scheme of LAPACK's ``dlaed4``), kept inside the
+bracket. One iteration is
+
+.. code-block:: text
+
+   EVAL(o, tau)                        gives f, fp, dpsi, dphi, a, b
+   if is_zero(f):
+       tau' = tau
+   else:
+       if lt(f, +0): lo = tau   else: hi = tau
+       ab   = mul(a, b)
+       Bq   = sub(mul(add(a, b), f), mul(ab, fp))
+       Cq   = mul(ab, f)
+       cq   = sub(sub(f, mul(a, dpsi)), mul(b, dphi))
+       disc = abs(sub(mul(Bq, Bq), mul(mul(FOUR, cq), Cq)))
+       sq   = sqrt(disc)
+       interior, le(Bq, +0):  eta = div(sub(Bq, sq), mul(TWO, cq))
+       interior, lt(+0, Bq):  eta = div(mul(TWO, Cq), add(Bq, sq))
+       last, le(+0, Bq):      eta = div(add(Bq, sq), mul(TWO, cq))
+       last, lt(Bq, +0):      eta = div(mul(TWO, Cq), sub(Bq, sq))
+       if is_nan(eta) or is_zero(eta) or sign(eta) == sign(f):
+           eta = div(neg(f), fp)
+       tn = add(tau, eta)
+       if !is_nan(tn) and !is_zero(tn) and le(lo, tn) and le(tn, hi):
+           tau' = tn
+       else:
+           tau' = mul(add(lo, hi), HALF)
+
+The bracket is closed because a step that rounds onto a bound that an
+earlier iteration set is a converged root, and bisecting it would throw
+the root away. The one point that must never be taken is tau = 0, the
+origin pole itself.
+
+The root after the last iteration is λ_p = add(d_o, tau). A deflated
+position keeps its pole, λ_p = d_p, and its lane idles through the
+iterations, so the time does not change.
+
+Merge step 6: rank-one vector from the roots
+--------------------------------------------
+
+The weights are recomputed from the roots (Gu and Eisenstat), so the
+vectors stay orthogonal. For every live position i, with
+DELTA(j, k) = sub(sub(d_j, d_{o_k}), tau_k) the difference between pole j
+and root k:
+
+.. code-block:: text
+
+   g_k  = (k == i) ? DELTA(i, i) : div(DELTA(i, k), sub(d_i, d_k))     k in S
+   prod = mul(PROD_even, PROD_odd)
+   zsq  = div(neg(prod), rho)
+   zh_i = sqrt(abs(zsq)) with the sign bit of z_i
+
+``PROD`` visits k = 0 to B − 1 like ``SUM`` but multiplies, both partial
+products start at ``ONE``, and a skipped term is a multiply by ``ONE``
+(exact).
+
+Merge step 7: eigenvectors
+--------------------------
+
+Lane s + k builds the eigenvector of the root of position k, over the
+positions j. For a live k:
+
+.. code-block:: text
+
+   x_j  = div(zh_j, DELTA(j, k))          j in S,  x_j = +0 otherwise
+   nrm2 = SUM(mul(x_j, x_j), j in S)
+   inv  = recip(sqrt(nrm2))
+   U[j][k] = mul(x_j, inv)
+
+For a deflated k, U[j][k] = (j == k) ? ONE : +0.
+
+Merge step 8: undoing the rotations
+-----------------------------------
+
+Every column of U is rotated back with the recorded rotations, the last
+tree step first. The rotations of one step touch disjoint rows, so their
+order within the step is free:
+
+.. code-block:: text
+
+   for t = l-1 down to 0, for every rotation (t, i, j, c, sn):
+       U[i][k]' = add(mul(c, U[i][k]), mul(sn, U[j][k]))
+       U[j][k]' = sub(mul(c, U[j][k]), mul(sn, U[i][k]))
+
+Merge step 9: merge multiply
+----------------------------
+
+The merged eigenvectors are the child eigenvectors times U. Row r of the
+left child only meets the left child's columns and row r of the right child
+only the right child's, so for every position k and every block row r:
+
+.. code-block:: text
+
+   child rows r = s .. n:      Qn[r][s+k] = SUM(mul(Q[r][s+c], U[pos(c)][k]),     c = 0 .. H-1)
+   child rows r = n+1 .. s+L-1: Qn[r][s+k] = SUM(mul(Q[r][s+H+c], U[pos(H+c)][k]), c = 0 .. L2-1)
+
+Here ``SUM`` runs over c (parity of c). Then Q = Qn and lam_{s+k} = λ_k for
+k = 0 .. L − 1, so lane s + k now holds the root of position k.
+
+Results
+-------
+
+After the last level every lane k (k < K) gets its rank over the whole job
+with the rule of merge step 1, and the output bank holds
+
+.. code-block:: text
+
+   Lambda[pos(k)]     = lam_k               k = 0 .. K-1
+   Q_D[r][pos(k)]     = Q[r][k]             r, k = 0 .. K-1
+   Lambda[i] = Q_D[r][i] = Q_D[i][r] = +0   i = K .. K_MAX-1
+
+so Λ is ascending with ties in lane order and column i of Q_D is the
+eigenvector of Λ_i. A read with ``lambda`` = 1 returns Λ_0 … Λ_{K_MAX−1},
+and a read with ``lambda`` = 0 returns row ``row`` of Q_D.
+
+Degenerate inputs
+-----------------
+
+An all-zero T, or any T with zero off-diagonals, deflates every position of
+every merge by its small weight, so Λ is the sorted diagonal and Q_D a
+permutation of I. Equal diagonal entries give equal child spectra, and
+whole merges then deflate through the close-pole tree. The divisors of
+steps 4 to 7 are formed only for live positions. The NaN tests of steps 3
+and 5 only decide which of two defined values is kept, and the bracket
+test never accepts tau = 0, the origin pole.
+
+Note that two live neighbours can still be very close when one of their
+weights is small compared with the other, because the close-pole test
+scales the gap by c·s. Their root interval is then narrow, and the roots
+are only as good as the iterations that fit in it. The testbench covers
+close poles and graded matrices, but not every such pair.
+
+Latency
+-------
+
+The engine runs the same phases for every job and every level. Every lane
+has its own operators (adders, multipliers, a divider, a reciprocal and a
+square root in each of msv_dcsec and msv_dcvec), and a pass over the
+block's positions puts one position a cycle on the block's lane bus, so a
+pass costs B cycles plus the depth of its operator chain. The short last
+block of a level runs the full B cycles of the level with its missing
+positions skipped. At level l (B = 2^l) the phases take
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cycles
+   * - sort and z
+     - 2B + 4
+   * - tolerance and small weights
+     - B + 8
+   * - close-pole tree
+     - 4 + 34 l
+   * - weight sum
+     - B + 10
+   * - origin and bracket
+     - B + 30
+   * - one iteration (run ``iters`` times)
+     - B + 52
+   * - rank-one vector
+     - B + 34
+   * - eigenvectors
+     - 2B + 40
+   * - undoing the rotations
+     - l (B + 10)
+   * - merge multiply
+     - B²/2 + 10
+
+and the load and the result write add k + 6 and 2k + 4 cycles. The start
+pulse is cycle 0 and ``dc_back_start`` comes in cycle lat_dc, so
+
+.. code-block:: text
+
+   lat_dc(k, iters) = 3k + 10 + SUM over l = 1 .. ceil(log2 k) of
+                      (8·2^l + 140 + 44·l + l·2^l + iters·(2^l + 52) + 2^(2l-1))
+
+The stage testbench (``make dc-test``) checks the finish of every job
+against lat_dc and prints the cycles of each level. One iteration costs
+B + 52 cycles, against a planning figure of about 50 + B, but the other
+phases of a level add about 8B + 140 + 44l + lB + B²/2 cycles, so the stage
+is well above its planning budget (table below). The phases run one after another,
+and overlapping them (the merge multiply with the next level, the weight sum
+with the origin evaluation) is where the cycles can come back.
+
+.. list-table:: Cycles at iters = 10, measured by ``make dc-test-default``
+   :header-rows: 1
+
+   * - k
+     - Level cycles (l = 1, 2, …)
+     - One iteration (l = 1, 2, …)
+     - Stage (lat_dc)
+     - Planning budget
+   * - 4
+     - 744, 836
+     - 54, 56
+     - 1,602
+     - none given
+   * - 16
+     - 744, 836, 992, 1,316
+     - 54, 56, 60, 68
+     - 3,946
+     - about 2,850
+   * - 32
+     - 744, 836, 992, 1,316, 2,128
+     - 54, 56, 60, 68, 84
+     - 6,122
+     - about 4,300

@@ -1,0 +1,97 @@
+// D&C stage types, constants and helpers
+package msv_dc_pkg;
+  import msv_pkg::*;
+
+  localparam int unsigned LEVEL_W = 3;
+  localparam int unsigned STEP_W = 12;
+  localparam int unsigned POS_W = KIDX_W;
+
+  // Engine phases, in job order
+  typedef enum logic [3:0] {
+    PH_IDLE,
+    PH_LOAD,
+    PH_SORT,
+    PH_TOL,
+    PH_DEFL,
+    PH_WSUM,
+    PH_ORIGIN,
+    PH_ITER,
+    PH_ZHAT,
+    PH_VEC,
+    PH_UNDO,
+    PH_MMUL,
+    PH_OUT
+  } dc_phase_e;
+
+  // Sequencer state seen by the lanes
+  typedef struct packed {
+    dc_phase_e          phase;
+    logic [STEP_W-1:0]  step;
+    logic [STEP_W-1:0]  sub;
+    logic [LEVEL_W-1:0] tree;
+    logic [LEVEL_W-1:0] level;
+    logic [K_W-1:0]     k;
+    logic               last;
+  } dc_ctrl_t;
+
+  // One operation request to a lane operator
+  typedef struct packed {
+    logic      valid;
+    logic      sub;
+    msv_fp32_t a;
+    msv_fp32_t b;
+  } dc_op_t;
+
+  // Rotation recorded at the deflated position
+  typedef struct packed {
+    logic               valid;
+    logic [LEVEL_W-1:0] tree;
+    logic [POS_W-1:0]   partner;
+    msv_fp32_t          c;
+    msv_fp32_t          s;
+  } dc_rot_t;
+
+  localparam msv_fp32_t FP_HALF = 32'h3f00_0000;
+  localparam msv_fp32_t FP_TWO = 32'h4000_0000;
+  localparam msv_fp32_t FP_FOUR = 32'h4080_0000;
+  localparam msv_fp32_t FP_TOL_C = 32'h3580_0000;
+
+  localparam dc_op_t OP_NONE = '0;
+
+  function automatic dc_op_t op_add(input msv_fp32_t a, input msv_fp32_t b);
+    return '{valid: 1'b1, sub: 1'b0, a: a, b: b};
+  endfunction
+
+  function automatic dc_op_t op_sub(input msv_fp32_t a, input msv_fp32_t b);
+    return '{valid: 1'b1, sub: 1'b1, a: a, b: b};
+  endfunction
+
+  function automatic logic fp32_le(input msv_fp32_t a, input msv_fp32_t b);
+    return !fp32_lt(b, a);
+  endfunction
+
+  function automatic msv_fp32_t fp32_maxabs(input msv_fp32_t a, input msv_fp32_t b);
+    return fp32_lt(fp32_abs(a), fp32_abs(b)) ? fp32_abs(b) : fp32_abs(a);
+  endfunction
+
+  // Block geometry of a lane at a level
+  function automatic logic [K_W-1:0] block_size(input logic [LEVEL_W-1:0] level);
+    return K_W'(1) << level;
+  endfunction
+
+  function automatic logic [K_W-1:0] block_base(input logic [K_W-1:0] lane,
+                                                input logic [LEVEL_W-1:0] level);
+    return lane & ~(block_size(level) - K_W'(1));
+  endfunction
+
+  // Levels of a job, ceil(log2 k)
+  function automatic logic [LEVEL_W-1:0] job_levels(input logic [K_W-1:0] k);
+    logic [LEVEL_W-1:0] levels;
+    levels = '0;
+    for (int unsigned level = 0; level < 7; level++) begin
+      if ((32'd1 << level) < 32'(k)) levels = LEVEL_W'(level + 1);
+    end
+    return levels;
+  endfunction
+
+endpackage

@@ -1,0 +1,417 @@
+// One lane of the secular solver: the root of one live position
+module msv_dcsec_lane
+  import msv_pkg::*;
+  import msv_dc_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic      [KIDX_W-1:0] lane,
+    input  dc_ctrl_t               ctrl,
+    input  msv_fp32_t              pole       [K_MAX],
+    input  msv_fp32_t              weight_z   [K_MAX],
+    input  logic                   live       [K_MAX],
+    input  msv_fp32_t              rho        [K_MAX],
+    input  msv_fp32_t              weight     [K_MAX],
+    output msv_fp32_t              lane_weight,
+    output msv_fp32_t              lane_tau,
+    output msv_fp32_t              lane_org
+);
+
+  localparam int unsigned ADDERS = 6;
+  localparam int unsigned MULTIPLIERS = 2;
+
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.last};
+
+  logic [K_W-1:0] base;
+  logic [POS_W-1:0] offset;
+  logic [K_W-1:0] size;
+  logic [K_W-1:0] half;
+  logic merged;
+  logic active;
+
+  dc_op_t add_op[ADDERS];
+  dc_op_t mul_op[MULTIPLIERS];
+  dc_op_t div_op;
+  dc_op_t recip_op;
+  dc_op_t sqrt_op;
+  msv_fp32_t add_res[ADDERS];
+  msv_fp32_t mul_res[MULTIPLIERS];
+  msv_fp32_t div_res;
+  msv_fp32_t recip_res;
+  msv_fp32_t sqrt_res;
+
+  // Lane state
+  msv_fp32_t weight_q;
+  msv_fp32_t sumw_q;
+  logic interior_q;
+  logic [POS_W-1:0] next_q;
+  logic [POS_W-1:0] split_q;
+  logic [POS_W-1:0] upper_q;
+  msv_fp32_t gap_q;
+  msv_fp32_t mid_q;
+  msv_fp32_t org_q;
+  msv_fp32_t tau_q;
+  msv_fp32_t lo_q;
+  msv_fp32_t hi_q;
+
+  // Evaluation pipeline
+  msv_fp32_t recip_d1_q;
+  msv_fp32_t recip_d2_q;
+  msv_fp32_t delta_a_q;
+  msv_fp32_t delta_b_q;
+  msv_fp32_t psi_even_q;
+  msv_fp32_t phi_even_q;
+  msv_fp32_t dpsi_even_q;
+  msv_fp32_t dphi_even_q;
+
+  // Step chain
+  msv_fp32_t sum_ab_q;
+  msv_fp32_t prod_ab_q;
+  msv_fp32_t bdphi_q;
+  msv_fp32_t f_q;
+  logic f_zero_q;
+  msv_fp32_t bq_q;
+  msv_fp32_t cq_q;
+  msv_fp32_t big_c_q;
+  msv_fp32_t bisect_q;
+  msv_fp32_t bq_square_q;
+  msv_fp32_t two_big_c_q;
+  msv_fp32_t two_cq_q;
+  msv_fp32_t newton_q;
+  logic num_is_sum_q;
+  logic step_defined;
+  logic step_bracketed;
+  logic step_inside;
+
+  // Next and previous live positions
+  logic [POS_W-1:0] next_pos;
+  logic [POS_W-1:0] prev_pos;
+  logic has_next;
+  logic has_prev;
+
+  logic eval_on;
+  logic [STEP_W-1:0] eval_step;
+  msv_fp32_t eval_org;
+  msv_fp32_t eval_tau;
+  logic [STEP_W-1:0] block;
+
+  msv_dc_geom u_geom (
+      .lane  (lane),
+      .level (ctrl.level),
+      .k     (ctrl.k),
+      .base  (base),
+      .offset(offset),
+      .size  (size),
+      .half  (half),
+      .merged(merged),
+      .active(active)
+  );
+
+  assign block = STEP_W'(1) << ctrl.level;
+  assign lane_weight = weight_q;
+  assign lane_tau    = tau_q;
+  assign lane_org    = org_q;
+
+  logic unused_geom;
+  assign unused_geom = ^{base, half, merged};
+
+  // Pole j of this lane's block
+  function automatic logic [KIDX_W-1:0] bus_index(input logic [KIDX_W-1:0] j);
+    return KIDX_W'(base) | j;
+  endfunction
+
+  always_comb begin
+    has_next = 1'b0;
+    has_prev = 1'b0;
+    next_pos = '0;
+    prev_pos = '0;
+    for (int position = K_MAX - 1; position >= 0; position--) begin
+      if ((position > int'(offset)) && (position < int'(size)) &&
+          live[KIDX_W'(base) | KIDX_W'(position)]) begin
+        has_next = 1'b1;
+        next_pos = POS_W'(position);
+      end
+    end
+    for (int position = 0; position < K_MAX; position++) begin
+      if ((position < int'(offset)) && live[KIDX_W'(base)|KIDX_W'(position)]) begin
+        has_prev = 1'b1;
+        prev_pos = POS_W'(position);
+      end
+    end
+  end
+
+  // Evaluation window
+  always_comb begin
+    eval_on   = 1'b0;
+    eval_step = '0;
+    eval_org  = org_q;
+    eval_tau  = tau_q;
+    if ((ctrl.phase == PH_ORIGIN) && (ctrl.step >= STEP_W'(4))) begin
+      eval_on   = 1'b1;
+      eval_step = ctrl.step - STEP_W'(4);
+      eval_org  = pole[lane];
+      eval_tau  = mid_q;
+    end else if (ctrl.phase == PH_ITER) begin
+      eval_on   = 1'b1;
+      eval_step = ctrl.step;
+    end
+  end
+
+  // The step numbers chain the operator latencies (2 for add and multiply, 8
+  // for divide, reciprocal and square root), so every result is consumed in
+  // the cycle it appears and nothing waits on a valid.
+  // Operator requests
+  always_comb begin
+    logic [STEP_W-1:0] j;
+    msv_fp32_t term;
+    msv_fp32_t lo_next;
+    msv_fp32_t hi_next;
+    msv_fp32_t f_now;
+    for (int unit = 0; unit < ADDERS; unit++) add_op[unit] = OP_NONE;
+    for (int unit = 0; unit < MULTIPLIERS; unit++) mul_op[unit] = OP_NONE;
+    div_op   = OP_NONE;
+    recip_op = OP_NONE;
+    sqrt_op  = OP_NONE;
+    j        = '0;
+    term     = FP32_ZERO;
+    lo_next  = lo_q;
+    hi_next  = hi_q;
+    f_now    = add_res[2];
+
+    // Weights and their sum
+    if (ctrl.phase == PH_WSUM) begin
+      if (ctrl.step == STEP_W'(0)) mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
+      if (ctrl.step == STEP_W'(2)) mul_op[0] = op_add(rho[lane], mul_res[0]);
+      if ((ctrl.step >= STEP_W'(5)) && (ctrl.step < block + STEP_W'(5))) begin
+        j = ctrl.step - STEP_W'(5);
+        term = live[bus_index(KIDX_W'(j))] ? weight[bus_index(KIDX_W'(j))] : FP32_ZERO;
+        add_op[0] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[0], term);
+      end
+      if (ctrl.step == block + STEP_W'(6)) add_op[1] = op_add(psi_even_q, add_res[0]);
+    end
+
+    // Interval of the root
+    if (ctrl.phase == PH_ORIGIN) begin
+      if (ctrl.step == STEP_W'(0)) add_op[0] = op_sub(pole[bus_index(KIDX_W'(next_q))], pole[lane]);
+      if (ctrl.step == STEP_W'(2)) mul_op[0] = op_add(interior_q ? add_res[0] : sumw_q, FP_HALF);
+      if (ctrl.step == block + STEP_W'(25)) begin
+        if (fp32_le(FP32_ZERO, add_res[2])) add_op[0] = op_add(FP32_ZERO, mid_q);
+        else if (interior_q) add_op[0] = op_add(fp32_neg(mid_q), FP32_ZERO);
+        else add_op[0] = op_add(mid_q, gap_q);
+      end
+      if (ctrl.step == block + STEP_W'(27)) mul_op[0] = op_add(add_res[0], FP_HALF);
+    end
+
+    // Secular function at tau
+    if (eval_on) begin
+      if (eval_step < block) begin
+        add_op[0] = op_sub(pole[bus_index(KIDX_W'(eval_step))], eval_org);
+      end
+      if ((eval_step >= STEP_W'(2)) && (eval_step < block + STEP_W'(2))) begin
+        add_op[1] = op_sub(add_res[0], eval_tau);
+      end
+      if ((eval_step >= STEP_W'(4)) && (eval_step < block + STEP_W'(4))) begin
+        recip_op = op_add(add_res[1], FP32_ZERO);
+      end
+      if ((eval_step >= STEP_W'(12)) && (eval_step < block + STEP_W'(12))) begin
+        j = eval_step - STEP_W'(12);
+        mul_op[0] = op_add(weight[bus_index(KIDX_W'(j))], recip_res);
+      end
+      if ((eval_step >= STEP_W'(14)) && (eval_step < block + STEP_W'(14))) begin
+        j = eval_step - STEP_W'(14);
+        term = live[bus_index(KIDX_W'(j))] ? mul_res[0] : FP32_ZERO;
+        mul_op[1] = op_add(mul_res[0], recip_d2_q);
+        add_op[2] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[2],
+                           (j <= STEP_W'(split_q)) ? term : FP32_ZERO);
+        add_op[3] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[3],
+                           (j > STEP_W'(split_q)) ? term : FP32_ZERO);
+      end
+      if ((eval_step >= STEP_W'(16)) && (eval_step < block + STEP_W'(16))) begin
+        j = eval_step - STEP_W'(16);
+        term = live[bus_index(KIDX_W'(j))] ? mul_res[1] : FP32_ZERO;
+        add_op[4] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[4],
+                           (j <= STEP_W'(split_q)) ? term : FP32_ZERO);
+        add_op[5] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[5],
+                           (j > STEP_W'(split_q)) ? term : FP32_ZERO);
+      end
+      if (eval_step == block + STEP_W'(15)) begin
+        add_op[2] = op_add(psi_even_q, add_res[2]);
+        add_op[3] = op_add(phi_even_q, add_res[3]);
+      end
+      if (eval_step == block + STEP_W'(17)) begin
+        add_op[2] = op_add(add_res[2], add_res[3]);
+        add_op[4] = op_add(dpsi_even_q, add_res[4]);
+        add_op[5] = op_add(dphi_even_q, add_res[5]);
+      end
+      if (eval_step == block + STEP_W'(19)) begin
+        add_op[2] = op_add(add_res[2], FP32_ONE);
+        add_op[4] = op_add(add_res[4], add_res[5]);
+      end
+    end
+
+    // Middle-way step
+    if (ctrl.phase == PH_ITER) begin
+      if (ctrl.step == block + STEP_W'(4)) add_op[0] = op_add(delta_a_q, delta_b_q);
+      if (ctrl.step == block + STEP_W'(12)) mul_op[0] = op_add(delta_a_q, delta_b_q);
+      if (ctrl.step == block + STEP_W'(19)) begin
+        mul_op[0] = op_add(delta_a_q, add_res[4]);
+        mul_op[1] = op_add(delta_b_q, add_res[5]);
+      end
+      if (ctrl.step == block + STEP_W'(21)) begin
+        if (!fp32_is_zero(f_now) && fp32_lt(f_now, FP32_ZERO)) lo_next = tau_q;
+        if (!fp32_is_zero(f_now) && !fp32_lt(f_now, FP32_ZERO)) hi_next = tau_q;
+        mul_op[0] = op_add(sum_ab_q, f_now);
+        mul_op[1] = op_add(prod_ab_q, add_res[4]);
+        add_op[0] = op_sub(f_now, mul_res[0]);
+        add_op[1] = op_add(lo_next, hi_next);
+        div_op    = op_add(fp32_neg(f_now), add_res[4]);
+      end
+      if (ctrl.step == block + STEP_W'(22)) mul_op[0] = op_add(prod_ab_q, f_q);
+      if (ctrl.step == block + STEP_W'(23)) begin
+        add_op[1] = op_sub(mul_res[0], mul_res[1]);
+        add_op[0] = op_sub(add_res[0], bdphi_q);
+        mul_op[1] = op_add(add_res[1], FP_HALF);
+      end
+      if (ctrl.step == block + STEP_W'(25)) begin
+        mul_op[0] = op_add(add_res[1], add_res[1]);
+        mul_op[1] = op_add(FP_FOUR, add_res[0]);
+      end
+      if (ctrl.step == block + STEP_W'(26)) begin
+        mul_op[0] = op_add(FP_TWO, big_c_q);
+        mul_op[1] = op_add(FP_TWO, cq_q);
+      end
+      if (ctrl.step == block + STEP_W'(27)) mul_op[0] = op_add(mul_res[1], big_c_q);
+      if (ctrl.step == block + STEP_W'(29)) add_op[0] = op_sub(bq_square_q, mul_res[0]);
+      if (ctrl.step == block + STEP_W'(31)) sqrt_op = op_add(fp32_abs(add_res[0]), FP32_ZERO);
+      if (ctrl.step == block + STEP_W'(39)) begin
+        add_op[0] = interior_q ?
+        '{valid: 1'b1, sub: fp32_le(bq_q, FP32_ZERO), a: bq_q, b: sqrt_res}
+        :
+        '{valid: 1'b1, sub: fp32_lt(bq_q, FP32_ZERO), a: bq_q, b: sqrt_res};
+      end
+      if (ctrl.step == block + STEP_W'(41)) begin
+        div_op = num_is_sum_q ? op_add(add_res[0], two_cq_q) : op_add(two_big_c_q, add_res[0]);
+      end
+      if (ctrl.step == block + STEP_W'(49)) begin
+        if (fp32_is_nan(div_res) || fp32_is_zero(div_res) || (div_res[31] == f_q[31])) begin
+          add_op[0] = op_add(tau_q, newton_q);
+        end else begin
+          add_op[0] = op_add(tau_q, div_res);
+        end
+      end
+    end
+  end
+
+  msv_dc_ops #(
+      .ADDERS     (ADDERS),
+      .MULTIPLIERS(MULTIPLIERS)
+  ) u_ops (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .add_op      (add_op),
+      .mul_op      (mul_op),
+      .div_op      (div_op),
+      .recip_op    (recip_op),
+      .sqrt_op     (sqrt_op),
+      .add_result  (add_res),
+      .mul_result  (mul_res),
+      .div_result  (div_res),
+      .recip_result(recip_res),
+      .sqrt_result (sqrt_res)
+  );
+
+  // New tau inside the closed bracket and off the origin pole
+  assign step_defined = !fp32_is_nan(add_res[0]) && !fp32_is_zero(add_res[0]);
+  assign step_bracketed = fp32_le(lo_q, add_res[0]) && fp32_le(add_res[0], hi_q);
+  assign step_inside = step_defined && step_bracketed;
+
+  // Datapath registers, committed only on the lane's own schedule
+  always_ff @(posedge clk) begin
+    recip_d1_q <= recip_res;
+    recip_d2_q <= recip_d1_q;
+
+    if (ctrl.phase == PH_WSUM) begin
+      if (ctrl.step == STEP_W'(0)) begin
+        interior_q <= has_next;
+        next_q     <= next_pos;
+        split_q    <= has_next ? offset : (has_prev ? prev_pos : offset);
+        upper_q    <= has_next ? next_pos : offset;
+      end
+      if (ctrl.step == STEP_W'(4)) weight_q <= mul_res[0];
+      if (ctrl.step == block + STEP_W'(5)) psi_even_q <= add_res[0];
+      if (ctrl.step == block + STEP_W'(8)) sumw_q <= add_res[1];
+    end
+
+    if (ctrl.phase == PH_ORIGIN) begin
+      if (ctrl.step == STEP_W'(2)) gap_q <= interior_q ? add_res[0] : sumw_q;
+      if (ctrl.step == STEP_W'(4)) mid_q <= mul_res[0];
+      if (ctrl.step == block + STEP_W'(25)) begin
+        if (fp32_le(FP32_ZERO, add_res[2])) begin
+          org_q <= pole[lane];
+          lo_q  <= FP32_ZERO;
+          hi_q  <= mid_q;
+        end else if (interior_q) begin
+          org_q <= pole[bus_index(KIDX_W'(next_q))];
+          lo_q  <= fp32_neg(mid_q);
+          hi_q  <= FP32_ZERO;
+        end else begin
+          org_q <= pole[lane];
+          lo_q  <= mid_q;
+          hi_q  <= gap_q;
+        end
+      end
+      if (ctrl.step == block + STEP_W'(29)) tau_q <= mul_res[0];
+    end
+
+    if (eval_on) begin
+      if (eval_step == STEP_W'(split_q) + STEP_W'(4)) delta_a_q <= add_res[1];
+      if (eval_step == STEP_W'(upper_q) + STEP_W'(4)) delta_b_q <= add_res[1];
+      if (eval_step == block + STEP_W'(14)) begin
+        psi_even_q <= add_res[2];
+        phi_even_q <= add_res[3];
+      end
+      if (eval_step == block + STEP_W'(16)) begin
+        dpsi_even_q <= add_res[4];
+        dphi_even_q <= add_res[5];
+      end
+    end
+
+    if (ctrl.phase == PH_ITER) begin
+      if (ctrl.step == block + STEP_W'(6)) sum_ab_q <= add_res[0];
+      if (ctrl.step == block + STEP_W'(14)) prod_ab_q <= mul_res[0];
+      if (ctrl.step == block + STEP_W'(21)) begin
+        f_q      <= add_res[2];
+        f_zero_q <= fp32_is_zero(add_res[2]);
+        bdphi_q  <= mul_res[1];
+        if (!fp32_is_zero(add_res[2])) begin
+          if (fp32_lt(add_res[2], FP32_ZERO)) lo_q <= tau_q;
+          else hi_q <= tau_q;
+        end
+      end
+      if (ctrl.step == block + STEP_W'(24)) big_c_q <= mul_res[0];
+      if (ctrl.step == block + STEP_W'(25)) begin
+        bq_q     <= add_res[1];
+        cq_q     <= add_res[0];
+        bisect_q <= mul_res[1];
+      end
+      if (ctrl.step == block + STEP_W'(27)) bq_square_q <= mul_res[0];
+      if (ctrl.step == block + STEP_W'(28)) begin
+        two_big_c_q <= mul_res[0];
+        two_cq_q    <= mul_res[1];
+      end
+      if (ctrl.step == block + STEP_W'(29)) newton_q <= div_res;
+      if (ctrl.step == block + STEP_W'(39)) begin
+        num_is_sum_q <= interior_q ? fp32_le(bq_q, FP32_ZERO) : fp32_le(FP32_ZERO, bq_q);
+      end
+      if ((ctrl.step == block + STEP_W'(51)) && active && live[lane] && !f_zero_q) begin
+        if (step_inside) begin
+          tau_q <= add_res[0];
+        end else begin
+          tau_q <= bisect_q;
+        end
+      end
+    end
+  end
+
+endmodule

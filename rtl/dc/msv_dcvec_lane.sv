@@ -1,0 +1,750 @@
+// One lane of the merge datapath, with its Q and U RAMs
+//
+// The lane holds one eigenvalue and one eigenvector column of its block, and
+// after the sort one pole of the block by position. Everything it needs from
+// other lanes comes in on the cross-lane arrays, and it only ever writes its
+// own state, so all lanes share one module and the lane index is a port.
+module msv_dcvec_lane
+  import msv_pkg::*;
+  import msv_dc_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic      [KIDX_W-1:0] lane,
+    input  dc_ctrl_t               ctrl,
+    input  logic                   start,
+    input  msv_fp32_t              t_diag,
+    input  msv_fp32_t              t_offdiag,
+    input  msv_fp32_t              root_tau     [K_MAX],
+    input  msv_fp32_t              root_org     [K_MAX],
+    input  msv_fp32_t              lam          [K_MAX],
+    input  msv_fp32_t              offdiag      [K_MAX],
+    input  msv_fp32_t              z_source     [K_MAX],
+    input  logic      [ POS_W-1:0] rank         [K_MAX],
+    input  dc_rot_t                rotation     [K_MAX],
+    input  msv_fp32_t              zh           [K_MAX],
+    input  msv_fp32_t              q_rd_data    [K_MAX],
+    input  msv_fp32_t              pole         [K_MAX],
+    input  msv_fp32_t              weight_z     [K_MAX],
+    input  logic                   live         [K_MAX],
+    output msv_fp32_t              lane_lam,
+    output msv_fp32_t              lane_offdiag,
+    output msv_fp32_t              lane_z_source,
+    output logic      [ POS_W-1:0] lane_rank,
+    output dc_rot_t                lane_rotation,
+    output msv_fp32_t              lane_zh,
+    output msv_fp32_t              lane_q_rd,
+    output msv_fp32_t              lane_pole,
+    output msv_fp32_t              lane_weight_z,
+    output logic                   lane_live,
+    output logic                   lane_dead,
+    output msv_fp32_t              lane_rho
+);
+
+  localparam int unsigned ADDERS = 4;
+  localparam int unsigned MULTIPLIERS = 2;
+  localparam int unsigned Q_ADDR_W = KIDX_W + 1;
+  localparam int unsigned MM_TAG_STAGES = 5;
+  localparam int unsigned UNDO_STAGES = 6;
+
+  msv_fp32_t rho_own;
+
+  logic [K_W-1:0] base;
+  logic [POS_W-1:0] offset;
+  logic [K_W-1:0] size;
+  logic [K_W-1:0] half;
+  logic merged;
+  logic active;
+  logic [STEP_W-1:0] block;
+
+  dc_op_t add_op[ADDERS];
+  dc_op_t mul_op[MULTIPLIERS];
+  dc_op_t div_op;
+  dc_op_t recip_op;
+  dc_op_t sqrt_op;
+  msv_fp32_t add_res[ADDERS];
+  msv_fp32_t mul_res[MULTIPLIERS];
+  msv_fp32_t div_res;
+  msv_fp32_t recip_res;
+  msv_fp32_t sqrt_res;
+
+  // Lane state
+  msv_fp32_t diag_q;
+  msv_fp32_t offdiag_q;
+  msv_fp32_t lam_q;
+  logic q_bank_q;
+  logic [POS_W-1:0] rank_q;
+  msv_fp32_t z_source_q;
+  msv_fp32_t pole_q;
+  msv_fp32_t z_q;
+  logic live_q;
+  dc_rot_t rot_q;
+  msv_fp32_t dmax_q;
+  msv_fp32_t zmax_q;
+  msv_fp32_t rz_q;
+  msv_fp32_t tol_q;
+  msv_fp32_t zh_q;
+
+  // Close-pole tree
+  logic role_left_q;
+  logic role_right_q;
+  logic [POS_W-1:0] pair_i_q;
+  logic [POS_W-1:0] pair_j_q;
+  logic role_left;
+  logic role_right;
+  logic [POS_W-1:0] pair_i;
+  logic [POS_W-1:0] pair_j;
+  msv_fp32_t gap_q;
+  msv_fp32_t tau_q;
+  msv_fp32_t c_q;
+  msv_fp32_t s_q;
+  msv_fp32_t cc_q;
+  msv_fp32_t test_q;
+  msv_fp32_t dicc_q;
+  msv_fp32_t diss_q;
+  msv_fp32_t di_new_q;
+  logic pair_close;
+
+  // Vectors
+  msv_fp32_t prod_even_q;
+  msv_fp32_t norm_even_q;
+  msv_fp32_t inv_q;
+
+  // Rotation undo pipeline, stage s is s + 1 cycles after the reads
+  logic [UNDO_STAGES-1:0] undo_valid_q;
+  logic [POS_W-1:0] undo_i_q[UNDO_STAGES];
+  logic [POS_W-1:0] undo_j_q[UNDO_STAGES];
+  msv_fp32_t undo_c_q[2];
+  msv_fp32_t undo_s_q[2];
+  msv_fp32_t undo_ui_q;
+  msv_fp32_t undo_uj_q;
+
+  // Merge multiply tags, stage s is s + 1 cycles after the issue
+  logic mm_valid_q[MM_TAG_STAGES];
+  logic mm_col_valid_q[MM_TAG_STAGES];
+  logic [POS_W-1:0] mm_row_q[MM_TAG_STAGES];
+  logic [POS_W-1:0] mm_col_q[MM_TAG_STAGES];
+  msv_fp32_t mm_even_q;
+  logic mm_row_done_q[2];
+  logic [POS_W-1:0] mm_done_row_q[2];
+
+  // RAM ports
+  logic q_wr_en;
+  logic [Q_ADDR_W-1:0] q_wr_addr;
+  msv_fp32_t q_wr_data;
+  logic q_rd_en;
+  logic [Q_ADDR_W-1:0] q_rd_addr;
+  msv_fp32_t q_rd;
+  logic u_wr_en;
+  logic [KIDX_W-1:0] u_wr_addr;
+  msv_fp32_t u_wr_data;
+  logic u_rd_en;
+  logic [KIDX_W-1:0] u_rd_addr_a;
+  logic [KIDX_W-1:0] u_rd_addr_b;
+  msv_fp32_t u_rd_a;
+  msv_fp32_t u_rd_b;
+
+  // Sort
+  logic sort_before;
+  logic perm_hit;
+  logic [KIDX_W-1:0] perm_lane;
+
+  // Merge multiply issue
+  logic mm_issue;
+  logic [POS_W-1:0] mm_row;
+  logic [POS_W-1:0] mm_col;
+  logic [KIDX_W-1:0] mm_col_lane;
+  logic mm_col_valid;
+
+  msv_dc_geom u_geom (
+      .lane  (lane),
+      .level (ctrl.level),
+      .k     (ctrl.k),
+      .base  (base),
+      .offset(offset),
+      .size  (size),
+      .half  (half),
+      .merged(merged),
+      .active(active)
+  );
+
+  assign block         = STEP_W'(1) << ctrl.level;
+
+  assign lane_lam      = lam_q;
+  assign lane_offdiag  = offdiag_q;
+  assign lane_z_source = z_source_q;
+  assign lane_rank     = rank_q;
+  assign lane_rotation = rot_q;
+  assign lane_zh       = zh_q;
+  assign lane_q_rd     = q_rd;
+  assign lane_pole     = pole_q;
+  assign lane_weight_z = z_q;
+  assign lane_live     = live_q;
+  assign lane_dead     = active && !live_q;
+  assign rho_own       = offdiag[KIDX_W'(base+half-K_W'(1))];
+  assign lane_rho      = rho_own;
+
+  function automatic logic [KIDX_W-1:0] bus_index(input logic [KIDX_W-1:0] j);
+    return KIDX_W'(base) | j;
+  endfunction
+
+  // Tree pair of this position at the current tree step
+  always_comb begin
+    logic [K_W-1:0] group;
+    logic [K_W-1:0] group_base;
+    logic [K_W-1:0] half_start;
+    logic has_i;
+    logic has_j;
+    group      = K_W'(2) << ctrl.tree;
+    group_base = K_W'(offset) & ~(group - K_W'(1));
+    half_start = group_base + (group >> 1);
+    has_i      = 1'b0;
+    has_j      = 1'b0;
+    pair_i     = '0;
+    pair_j     = '0;
+    for (int position = 0; position < K_MAX; position++) begin
+      if ((K_W'(position) >= group_base) && (K_W'(position) < half_start) &&
+          (K_W'(position) < size) && live[KIDX_W'(base) | KIDX_W'(position)]) begin
+        has_i  = 1'b1;
+        pair_i = POS_W'(position);
+      end
+    end
+    for (int position = K_MAX - 1; position >= 0; position--) begin
+      if ((K_W'(position) >= half_start) && (K_W'(position) < group_base + group) &&
+          (K_W'(position) < size) && live[KIDX_W'(base) | KIDX_W'(position)]) begin
+        has_j  = 1'b1;
+        pair_j = POS_W'(position);
+      end
+    end
+    role_left  = live_q && has_i && has_j && (pair_i == offset);
+    role_right = live_q && has_i && has_j && (pair_j == offset);
+  end
+
+  // Merge multiply position, row rho_m and child column c
+  always_comb begin
+    mm_issue = (ctrl.phase == PH_MMUL) && (ctrl.step < (block * block) >> 1);
+    mm_row = POS_W'(ctrl.step >> (ctrl.level - LEVEL_W'(1)));
+    mm_col = POS_W'(ctrl.step & ((block >> 1) - STEP_W'(1)));
+    mm_col_lane = KIDX_W'(base) + ((K_W'(mm_row) < half) ? '0 : KIDX_W'(half)) + KIDX_W'(mm_col);
+    mm_col_valid = (K_W'(mm_row) < size) && ((K_W'(mm_row) < half) || (half + K_W'(mm_col) < size));
+  end
+
+  // The step numbers chain the operator latencies (2 for add and multiply, 8
+  // for divide, reciprocal and square root), so every result is consumed in
+  // the cycle it appears and nothing waits on a valid.
+  // Operator requests
+  always_comb begin
+    logic [STEP_W-1:0] j;
+    msv_fp32_t term;
+    for (int unit = 0; unit < ADDERS; unit++) add_op[unit] = OP_NONE;
+    for (int unit = 0; unit < MULTIPLIERS; unit++) mul_op[unit] = OP_NONE;
+    div_op   = OP_NONE;
+    recip_op = OP_NONE;
+    sqrt_op  = OP_NONE;
+    j        = '0;
+    term     = FP32_ZERO;
+
+    case (ctrl.phase)
+      // Tearing
+      PH_LOAD: begin
+        if (ctrl.step == STEP_W'(ctrl.k)) begin
+          add_op[0] = op_sub(diag_q, (lane == '0) ? FP32_ZERO : offdiag[lane-KIDX_W'(1)]);
+        end
+        if (ctrl.step == STEP_W'(ctrl.k) + STEP_W'(2)) add_op[0] = op_sub(add_res[0], offdiag_q);
+      end
+
+      // Tolerance
+      PH_TOL: begin
+        if (ctrl.step == block) begin
+          mul_op[0] = op_add(rho_own, zmax_q);
+          mul_op[1] = op_add(rho_own, z_q);
+        end
+        if (ctrl.step == block + STEP_W'(2)) begin
+          mul_op[0] = op_add(FP_TOL_C, fp32_maxabs(dmax_q, mul_res[0]));
+        end
+      end
+
+      // Close-pole tree
+      PH_DEFL: begin
+        if (ctrl.tree < ctrl.level) begin
+          case (ctrl.sub)
+            STEP_W'(0): begin
+              mul_op[0] = op_add(weight_z[bus_index(KIDX_W'(pair_i))],
+                                 weight_z[bus_index(KIDX_W'(pair_i))]);
+              mul_op[1] = op_add(weight_z[bus_index(KIDX_W'(pair_j))],
+                                 weight_z[bus_index(KIDX_W'(pair_j))]);
+              add_op[0] =
+                  op_sub(pole[bus_index(KIDX_W'(pair_j))], pole[bus_index(KIDX_W'(pair_i))]);
+            end
+            STEP_W'(2): add_op[0] = op_add(mul_res[0], mul_res[1]);
+            STEP_W'(4): sqrt_op = op_add(add_res[0], FP32_ZERO);
+            STEP_W'(12): recip_op = op_add(sqrt_res, FP32_ZERO);
+            STEP_W'(20): begin
+              mul_op[0] = op_add(weight_z[bus_index(KIDX_W'(pair_j_q))], recip_res);
+              mul_op[1] = op_add(weight_z[bus_index(KIDX_W'(pair_i_q))], recip_res);
+            end
+            STEP_W'(22): begin
+              mul_op[0] = op_add(gap_q, mul_res[0]);
+              mul_op[1] = op_add(mul_res[0], mul_res[0]);
+            end
+            STEP_W'(23): mul_op[0] = op_add(s_q, s_q);
+            STEP_W'(24): begin
+              mul_op[0] = op_add(mul_res[0], s_q);
+              mul_op[1] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[1]);
+            end
+            STEP_W'(25): begin
+              mul_op[0] = op_add(pole[bus_index(KIDX_W'(pair_j_q))], mul_res[0]);
+              mul_op[1] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[0]);
+            end
+            STEP_W'(26): mul_op[0] = op_add(pole[bus_index(KIDX_W'(pair_j_q))], cc_q);
+            STEP_W'(27): add_op[0] = op_add(dicc_q, mul_res[0]);
+            STEP_W'(28): add_op[1] = op_add(diss_q, mul_res[0]);
+            default: ;
+          endcase
+        end
+      end
+
+      // Rank-one vector from the roots
+      PH_ZHAT: begin
+        if (ctrl.step < block) begin
+          add_op[0] = op_sub(pole_q, root_org[bus_index(KIDX_W'(ctrl.step))]);
+        end
+        if ((ctrl.step >= STEP_W'(2)) && (ctrl.step < block + STEP_W'(2))) begin
+          j = ctrl.step - STEP_W'(2);
+          add_op[1] = op_sub(add_res[0], root_tau[bus_index(KIDX_W'(j))]);
+          add_op[2] = op_sub(pole_q, pole[bus_index(KIDX_W'(j))]);
+        end
+        if ((ctrl.step >= STEP_W'(4)) && (ctrl.step < block + STEP_W'(4))) begin
+          j = ctrl.step - STEP_W'(4);
+          div_op = op_add(add_res[1], (j == STEP_W'(offset)) ? FP32_ONE : add_res[2]);
+        end
+        if ((ctrl.step >= STEP_W'(12)) && (ctrl.step < block + STEP_W'(12))) begin
+          j = ctrl.step - STEP_W'(12);
+          term = live[bus_index(KIDX_W'(j))] ? div_res : FP32_ONE;
+          mul_op[0] = op_add((j < STEP_W'(2)) ? FP32_ONE : mul_res[0], term);
+        end
+        if (ctrl.step == block + STEP_W'(13)) mul_op[0] = op_add(prod_even_q, mul_res[0]);
+        if (ctrl.step == block + STEP_W'(15)) div_op = op_add(fp32_neg(mul_res[0]), rho_own);
+        if (ctrl.step == block + STEP_W'(23)) sqrt_op = op_add(fp32_abs(div_res), FP32_ZERO);
+      end
+
+      // Eigenvectors
+      PH_VEC: begin
+        if (ctrl.step == STEP_W'(0)) add_op[3] = op_add(root_org[lane], root_tau[lane]);
+        if (ctrl.step < block) begin
+          add_op[0] = op_sub(pole[bus_index(KIDX_W'(ctrl.step))], root_org[lane]);
+        end
+        if ((ctrl.step >= STEP_W'(2)) && (ctrl.step < block + STEP_W'(2))) begin
+          add_op[1] = op_sub(add_res[0], root_tau[lane]);
+        end
+        if ((ctrl.step >= STEP_W'(4)) && (ctrl.step < block + STEP_W'(4))) begin
+          j = ctrl.step - STEP_W'(4);
+          div_op = op_add(zh[bus_index(KIDX_W'(j))], add_res[1]);
+        end
+        if ((ctrl.step >= STEP_W'(12)) && (ctrl.step < block + STEP_W'(12))) begin
+          j = ctrl.step - STEP_W'(12);
+          term = live[bus_index(KIDX_W'(j))] ? div_res : FP32_ZERO;
+          mul_op[0] = op_add(term, term);
+        end
+        if ((ctrl.step >= STEP_W'(14)) && (ctrl.step < block + STEP_W'(14))) begin
+          j = ctrl.step - STEP_W'(14);
+          term = live[bus_index(KIDX_W'(j))] ? mul_res[0] : FP32_ZERO;
+          add_op[2] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[2], term);
+        end
+        if (ctrl.step == block + STEP_W'(15)) add_op[2] = op_add(norm_even_q, add_res[2]);
+        if (ctrl.step == block + STEP_W'(17)) sqrt_op = op_add(add_res[2], FP32_ZERO);
+        if (ctrl.step == block + STEP_W'(25)) recip_op = op_add(sqrt_res, FP32_ZERO);
+        if ((ctrl.step >= block + STEP_W'(34)) && (ctrl.step < (block << 1) + STEP_W'(34))) begin
+          mul_op[0] = op_add(u_rd_a, inv_q);
+        end
+      end
+
+      // Rotations back, c and s of the pair in flight
+      PH_UNDO: begin
+        if (undo_valid_q[0]) begin
+          mul_op[0] = op_add(undo_c_q[0], u_rd_a);
+          mul_op[1] = op_add(undo_s_q[0], u_rd_b);
+        end
+        if (undo_valid_q[1]) begin
+          mul_op[0] = op_add(undo_c_q[1], undo_uj_q);
+          mul_op[1] = op_add(undo_s_q[1], undo_ui_q);
+        end
+        if (undo_valid_q[2]) add_op[0] = op_add(mul_res[0], mul_res[1]);
+        if (undo_valid_q[3]) add_op[1] = op_sub(mul_res[0], mul_res[1]);
+      end
+
+      // Merge multiply
+      PH_MMUL: begin
+        if (mm_valid_q[0]) begin
+          mul_op[0] = op_add(
+            q_rd_data[KIDX_W'(base) + ((K_W'(mm_row_q[0]) < half) ? '0 : KIDX_W'(half)) +
+                                       KIDX_W'(mm_col_q[0])],
+            u_rd_a
+          );
+        end
+        if (mm_valid_q[2]) begin
+          add_op[0] = op_add(
+            (mm_col_q[2] < POS_W'(2)) ? FP32_ZERO : add_res[0],
+            mm_col_valid_q[2] ? mul_res[0] : FP32_ZERO
+          );
+        end
+        if (mm_valid_q[4] && (K_W'(mm_col_q[4]) == half - K_W'(1))) begin
+          add_op[1] = (half > K_W'(1)) ? op_add(mm_even_q, add_res[0]) :
+              op_add(add_res[0], FP32_ZERO);
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  msv_dc_ops #(
+      .ADDERS     (ADDERS),
+      .MULTIPLIERS(MULTIPLIERS)
+  ) u_ops (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .add_op      (add_op),
+      .mul_op      (mul_op),
+      .div_op      (div_op),
+      .recip_op    (recip_op),
+      .sqrt_op     (sqrt_op),
+      .add_result  (add_res),
+      .mul_result  (mul_res),
+      .div_result  (div_res),
+      .recip_result(recip_res),
+      .sqrt_result (sqrt_res)
+  );
+
+  // Q RAM ports
+  always_comb begin
+    q_wr_en   = 1'b0;
+    q_wr_addr = '0;
+    q_wr_data = FP32_ZERO;
+    q_rd_en   = 1'b0;
+    q_rd_addr = '0;
+    case (ctrl.phase)
+      PH_LOAD: begin
+        if (ctrl.step < STEP_W'(ctrl.k)) begin
+          q_wr_en   = 1'b1;
+          q_wr_addr = {1'b0, KIDX_W'(ctrl.step)};
+          q_wr_data = (ctrl.step == STEP_W'(lane)) ? FP32_ONE : FP32_ZERO;
+        end
+      end
+      PH_SORT: begin
+        if (ctrl.step == STEP_W'(0) && active) begin
+          q_rd_en = 1'b1;
+          q_rd_addr = {
+            q_bank_q, KIDX_W'(base + half - K_W'(1)) + ((K_W'(offset) < half) ? '0 : KIDX_W'(1))
+          };
+        end
+      end
+      PH_MMUL: begin
+        if (mm_issue && merged) begin
+          q_rd_en   = 1'b1;
+          q_rd_addr = {q_bank_q, KIDX_W'(base) + KIDX_W'(mm_row)};
+        end
+        if (mm_row_done_q[1] && active) begin
+          q_wr_en   = 1'b1;
+          q_wr_addr = {!q_bank_q, KIDX_W'(base) + KIDX_W'(mm_done_row_q[1])};
+          q_wr_data = add_res[1];
+        end
+      end
+      PH_OUT: begin
+        if ((ctrl.step >= STEP_W'(ctrl.k)) && (ctrl.step < (STEP_W'(ctrl.k) << 1))) begin
+          q_rd_en   = 1'b1;
+          q_rd_addr = {q_bank_q, KIDX_W'(ctrl.step - STEP_W'(ctrl.k))};
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  msv_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(2 * K_MAX)
+  ) u_q_ram (
+      .clk    (clk),
+      .wr_en  (q_wr_en),
+      .wr_addr(q_wr_addr),
+      .wr_data(q_wr_data),
+      .rd_en  (q_rd_en),
+      .rd_addr(q_rd_addr),
+      .rd_data(q_rd)
+  );
+
+  // U RAM ports, two copies for the two reads of a rotation
+  always_comb begin
+    logic [STEP_W-1:0] jw;
+    u_wr_en     = 1'b0;
+    u_wr_addr   = '0;
+    u_wr_data   = FP32_ZERO;
+    u_rd_en     = 1'b0;
+    u_rd_addr_a = '0;
+    u_rd_addr_b = '0;
+    jw          = '0;
+    case (ctrl.phase)
+      PH_VEC: begin
+        if ((ctrl.step >= STEP_W'(12)) && (ctrl.step < block + STEP_W'(12)) && active) begin
+          jw        = ctrl.step - STEP_W'(12);
+          u_wr_en   = jw < STEP_W'(size);
+          u_wr_addr = KIDX_W'(jw);
+          if (live_q) u_wr_data = live[bus_index(KIDX_W'(jw))] ? div_res : FP32_ZERO;
+          else u_wr_data = (jw == STEP_W'(offset)) ? FP32_ONE : FP32_ZERO;
+        end
+        if ((ctrl.step >= block + STEP_W'(33)) && (ctrl.step < (block << 1) + STEP_W'(33))) begin
+          u_rd_en     = active && live_q;
+          u_rd_addr_a = KIDX_W'(ctrl.step - block - STEP_W'(33));
+        end
+        if ((ctrl.step >= block + STEP_W'(36)) && (ctrl.step < (block << 1) + STEP_W'(36)) &&
+            active && live_q) begin
+          jw        = ctrl.step - block - STEP_W'(36);
+          u_wr_en   = jw < STEP_W'(size);
+          u_wr_addr = KIDX_W'(jw);
+          u_wr_data = mul_res[0];
+        end
+      end
+      PH_UNDO: begin
+        if ((ctrl.sub < block) && rotation[bus_index(
+                KIDX_W'(ctrl.sub)
+            )].valid && (rotation[bus_index(
+                KIDX_W'(ctrl.sub)
+            )].tree == ctrl.tree) && active) begin
+          u_rd_en     = 1'b1;
+          u_rd_addr_a = KIDX_W'(ctrl.sub);
+          u_rd_addr_b = KIDX_W'(rotation[bus_index(KIDX_W'(ctrl.sub))].partner);
+        end
+        if (undo_valid_q[4]) begin
+          u_wr_en   = 1'b1;
+          u_wr_addr = KIDX_W'(undo_i_q[4]);
+          u_wr_data = add_res[0];
+        end
+        if (undo_valid_q[5]) begin
+          u_wr_en   = 1'b1;
+          u_wr_addr = KIDX_W'(undo_j_q[5]);
+          u_wr_data = add_res[1];
+        end
+      end
+      PH_MMUL: begin
+        if (mm_issue && active) begin
+          u_rd_en     = 1'b1;
+          u_rd_addr_a = KIDX_W'(rank[mm_col_lane]);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  msv_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(K_MAX)
+  ) u_u_ram_a (
+      .clk    (clk),
+      .wr_en  (u_wr_en),
+      .wr_addr(u_wr_addr),
+      .wr_data(u_wr_data),
+      .rd_en  (u_rd_en),
+      .rd_addr(u_rd_addr_a),
+      .rd_data(u_rd_a)
+  );
+
+  msv_ram_1r1w #(
+      .WIDTH(32),
+      .DEPTH(K_MAX)
+  ) u_u_ram_b (
+      .clk    (clk),
+      .wr_en  (u_wr_en),
+      .wr_addr(u_wr_addr),
+      .wr_data(u_wr_data),
+      .rd_en  (u_rd_en),
+      .rd_addr(u_rd_addr_b),
+      .rd_data(u_rd_b)
+  );
+
+  // Rank count and permutation of the sort, the rank count also for the result order
+  always_comb begin
+    logic [KIDX_W-1:0] sort_base;
+    logic [STEP_W-1:0] sort_len;
+    logic [POS_W-1:0] me;
+    logic [STEP_W-1:0] perm_step;
+    msv_fp32_t other;
+    sort_base = (ctrl.phase == PH_OUT) ? '0 : KIDX_W'(base);
+    sort_len = (ctrl.phase == PH_OUT) ? STEP_W'(ctrl.k) : STEP_W'(size);
+    me = (ctrl.phase == PH_OUT) ? POS_W'(lane) : offset;
+    other = lam[sort_base|KIDX_W'(ctrl.step)];
+    sort_before = (ctrl.step < sort_len) &&
+        (fp32_lt(other, lam_q) || ((ctrl.step < STEP_W'(me)) && !fp32_lt(lam_q, other)));
+    perm_step = ctrl.step - block - STEP_W'(1);
+    perm_lane = bus_index(KIDX_W'(perm_step));
+    perm_hit = (ctrl.phase == PH_SORT) && (ctrl.step > block) && (ctrl.step <= block << 1) &&
+        active && (perm_step < STEP_W'(size)) && (rank[perm_lane] == offset);
+  end
+
+  // Close-pole test of the pair
+  assign pair_close = !fp32_is_nan(test_q) && fp32_le(fp32_abs(test_q), tol_q);
+
+  // Control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_bank_q      <= 1'b0;
+      live_q        <= 1'b0;
+      rot_q         <= '0;
+      undo_valid_q  <= '0;
+      role_left_q   <= 1'b0;
+      role_right_q  <= 1'b0;
+      mm_row_done_q <= '{default: 1'b0};
+      for (int stage = 0; stage < MM_TAG_STAGES; stage++) mm_valid_q[stage] <= 1'b0;
+    end else begin
+      if (start) q_bank_q <= 1'b0;
+      if ((ctrl.phase == PH_MMUL) && ctrl.last && merged) q_bank_q <= !q_bank_q;
+
+      if ((ctrl.phase == PH_TOL) && (ctrl.step == block + STEP_W'(4))) begin
+        live_q <= active && fp32_lt(mul_res[0], fp32_abs(rz_q));
+        rot_q  <= '0;
+      end
+
+      if ((ctrl.phase == PH_DEFL) && (ctrl.tree < ctrl.level)) begin
+        if (ctrl.sub == STEP_W'(0)) begin
+          role_left_q  <= role_left;
+          role_right_q <= role_right;
+        end
+        if ((ctrl.sub == STEP_W'(30)) && role_left_q && pair_close) begin
+          live_q <= 1'b0;
+          rot_q  <= '{valid: 1'b1, tree: ctrl.tree, partner: pair_j_q, c: c_q, s: s_q};
+        end
+      end
+
+      // Rotation undo issue
+      undo_valid_q[0] <= (ctrl.phase == PH_UNDO) && u_rd_en;
+      for (int stage = 1; stage < UNDO_STAGES; stage++)
+      undo_valid_q[stage] <= undo_valid_q[stage-1];
+
+      // Merge multiply issue and row ends
+      mm_valid_q[0] <= mm_issue && active;
+      for (int stage = 1; stage < MM_TAG_STAGES; stage++) mm_valid_q[stage] <= mm_valid_q[stage-1];
+      mm_row_done_q[0] <= (ctrl.phase == PH_MMUL) && mm_valid_q[4] &&
+                          (K_W'(mm_col_q[4]) == half - K_W'(1)) && (K_W'(mm_row_q[4]) < size);
+      mm_row_done_q[1] <= mm_row_done_q[0];
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk) begin
+    // T copy
+    if ((ctrl.phase == PH_LOAD) && (ctrl.step == STEP_W'(lane))) begin
+      diag_q    <= t_diag;
+      offdiag_q <= (K_W'(lane) + K_W'(1) < ctrl.k) ? t_offdiag : FP32_ZERO;
+    end
+    if ((ctrl.phase == PH_LOAD) && (ctrl.step == STEP_W'(ctrl.k) + STEP_W'(4))) lam_q <= add_res[0];
+
+    // Sort and z
+    if ((ctrl.phase == PH_SORT) || (ctrl.phase == PH_OUT)) begin
+      if (ctrl.step == STEP_W'(0)) rank_q <= '0;
+      if (sort_before) rank_q <= ((ctrl.step == STEP_W'(0)) ? '0 : rank_q) + POS_W'(1);
+    end
+    if ((ctrl.phase == PH_SORT) && (ctrl.step == STEP_W'(1))) z_source_q <= q_rd;
+    if (perm_hit) begin
+      pole_q <= lam[perm_lane];
+      z_q    <= z_source[perm_lane];
+    end
+
+    // Tolerance
+    if (ctrl.phase == PH_TOL) begin
+      if (ctrl.step < STEP_W'(size)) begin
+        dmax_q <= fp32_maxabs(
+            (ctrl.step == STEP_W'(0)) ? FP32_ZERO : dmax_q, pole[bus_index(KIDX_W'(ctrl.step))]
+        );
+        zmax_q <= fp32_maxabs(
+            (ctrl.step == STEP_W'(0)) ? FP32_ZERO : zmax_q, weight_z[bus_index(KIDX_W'(ctrl.step))]
+        );
+      end
+      if (ctrl.step == block + STEP_W'(2)) rz_q <= mul_res[1];
+      if (ctrl.step == block + STEP_W'(4)) tol_q <= mul_res[0];
+    end
+
+    // Close-pole tree
+    if ((ctrl.phase == PH_DEFL) && (ctrl.tree < ctrl.level)) begin
+      case (ctrl.sub)
+        STEP_W'(0): begin
+          pair_i_q <= pair_i;
+          pair_j_q <= pair_j;
+        end
+        STEP_W'(2):  gap_q <= add_res[0];
+        STEP_W'(12): tau_q <= sqrt_res;
+        STEP_W'(22): begin
+          c_q <= mul_res[0];
+          s_q <= mul_res[1];
+        end
+        STEP_W'(24): cc_q <= mul_res[1];
+        STEP_W'(26): begin
+          test_q <= mul_res[0];
+          dicc_q <= mul_res[1];
+        end
+        STEP_W'(27): diss_q <= mul_res[1];
+        STEP_W'(29): di_new_q <= add_res[0];
+        STEP_W'(30): begin
+          if (pair_close) begin
+            if (role_left_q) begin
+              pole_q <= di_new_q;
+              z_q    <= FP32_ZERO;
+            end
+            if (role_right_q) begin
+              pole_q <= add_res[1];
+              z_q    <= tau_q;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // Rank-one vector
+    if (ctrl.phase == PH_ZHAT) begin
+      if (ctrl.step == block + STEP_W'(12)) prod_even_q <= mul_res[0];
+      if ((ctrl.step == block + STEP_W'(31)) && active && live_q) begin
+        zh_q <= {z_q[31], sqrt_res[30:0]};
+      end
+    end
+
+    // Eigenvectors and the new eigenvalue
+    if (ctrl.phase == PH_VEC) begin
+      if ((ctrl.step == STEP_W'(2)) && active) lam_q <= live_q ? add_res[3] : pole_q;
+      if (ctrl.step == block + STEP_W'(14)) norm_even_q <= add_res[2];
+      if (ctrl.step == block + STEP_W'(33)) inv_q <= recip_res;
+    end
+
+    // Rotation undo data
+    if (ctrl.phase == PH_UNDO) begin
+      undo_i_q[0] <= POS_W'(ctrl.sub);
+      undo_j_q[0] <= rotation[bus_index(KIDX_W'(ctrl.sub))].partner;
+      undo_c_q[0] <= rotation[bus_index(KIDX_W'(ctrl.sub))].c;
+      undo_s_q[0] <= rotation[bus_index(KIDX_W'(ctrl.sub))].s;
+    end
+    for (int stage = 1; stage < UNDO_STAGES; stage++) begin
+      undo_i_q[stage] <= undo_i_q[stage-1];
+      undo_j_q[stage] <= undo_j_q[stage-1];
+    end
+    for (int stage = 1; stage < 2; stage++) begin
+      undo_c_q[stage] <= undo_c_q[stage-1];
+      undo_s_q[stage] <= undo_s_q[stage-1];
+    end
+    if (undo_valid_q[0]) begin
+      undo_ui_q <= u_rd_a;
+      undo_uj_q <= u_rd_b;
+    end
+
+    // Merge multiply tags
+    mm_row_q[0]       <= mm_row;
+    mm_col_q[0]       <= mm_col;
+    mm_col_valid_q[0] <= mm_col_valid;
+    for (int stage = 1; stage < MM_TAG_STAGES; stage++) begin
+      mm_row_q[stage]       <= mm_row_q[stage-1];
+      mm_col_q[stage]       <= mm_col_q[stage-1];
+      mm_col_valid_q[stage] <= mm_col_valid_q[stage-1];
+    end
+    if (mm_valid_q[4] && (K_W'(mm_col_q[4]) == half - K_W'(2))) mm_even_q <= add_res[0];
+    mm_done_row_q[0] <= mm_row_q[4];
+    mm_done_row_q[1] <= mm_done_row_q[0];
+  end
+
+endmodule
