@@ -9,9 +9,10 @@ SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
-.PHONY: help lint lint-verilator lint-slang elab test test-quick mutants clean \
-        $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
-        $(addprefix elab-,$(BUILDS))
+# The per-build targets are pattern rules, which make skips when they are marked phony,
+# so they are forced instead
+.PHONY: help lint lint-verilator lint-slang elab test test-quick mutants clean FORCE
+FORCE:
 
 help:
 	@echo "make lint    Verilator -Wall and slang on every shipped build"
@@ -25,19 +26,19 @@ lint: lint-verilator lint-slang
 
 lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
-lint-verilator-%:
+lint-verilator-%: FORCE
 	$(VERILATOR) --lint-only -Wall -Wno-MULTITOP --top-module msv_top -f rtl/builds/msv_$*.f \
 	  rtl/msv_lint_waivers.vlt $(CHECKERS)
 
 lint-slang: $(addprefix lint-slang-,$(BUILDS))
 
-lint-slang-%:
+lint-slang-%: FORCE
 	$(SLANG) -q --top msv_top -f rtl/builds/msv_$*.f $(CHECKERS)
 
 # Elaboration
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+elab-%: FORCE
 	@mkdir -p build/elab
 	$(YOSYS) -q -l build/elab/$*.log -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; \
 	  hierarchy -check -top msv_top; proc; flatten; opt_clean; check -assert; \

@@ -89,31 +89,84 @@ expected, but their exponent field (255) takes part in e_max like any other.
 Write order and latency
 -----------------------
 
-Entries are computed one a cycle with t in the outer loop and m in the
-inner loop. In the FP32 format each is written to the U export buffer at
-word t·⌈M/4⌉·4 + m as (re, im) as soon as it is scaled. In the int16 format
-the column is held in a column buffer until its last row, and then written
-as ⌈M/2⌉ words at t·⌈M/8⌉·4 + ⌊m/2⌋, row m in bits 32·(m mod 2) with the
-real part in the low half. For odd M the upper half of the column's last
-word is zero. After the last column, the four words U_WORDS − 4 to
-U_WORDS − 1 carry s_t as a signed byte at byte t of that beat, and zero in
-the bytes of columns at or above T.
+The K_MAX lanes are split into C groups of K' lanes, where K' is K rounded
+up to a power of two and at least K_MAX / 4. C is therefore 4, 2 or 1, and
+on the default build a job of K = 16 gets C = 2. A pass computes C columns
+(group c takes column t0 + c) for every row, one row a cycle. Each group
+pads its leaves past K with −0, so every entry keeps the bits of the
+listing above. A pass takes M' = 4·⌈M/4⌉ cycles, the rows from M up being
+idle slots, so that every fourth cycle completes four rows of each column.
+There are P = ⌈T/C⌉ passes. The last one has C_last = T − (P − 1)·C
+columns below T, and the groups above T compute values that are dropped.
 
-The export buffer takes one word a cycle, so the FP32 format needs M·T
-cycles of writes. The int16 packing of the last column and the scale words
-follow the last FP32 entry, and both formats take the same time, so the
-latency depends on M, K and T alone. The first entry is issued one cycle
-after the start pulse and its scaled value is ready 22 cycles later on the
-default build: 2 (channel buffer read), 2 (i2f), 6 (cmac),
-2·log2(K_MAX) (tree) and 2 (mul). After the last entry, we read the last
-column back in ⌈M/2⌉ cycles, with 1 cycle of column buffer read, 2 of
-f2i16 and 1 of output register, then the 4 scale words, and the output
-pulse follows the last write by one cycle:
+msv_back writes V without knowing the job's K, so every lane keeps three
+copies of the columns, one for each group size, and a V write goes to all
+the lanes that can need it. This triples the V buffer and keeps its write
+port at one entry a cycle.
+
+The export buffer takes one beat a cycle on ``ub_xbuf_wr_*``. The address
+is a word address with its two low bits zero, and ``ub_xbuf_wr_word_en``
+enables each of the four 64-bit words.
+
+In the FP32 format, rows 4j to 4j + 3 of column t form the beat at word
+t·M' + 4j, each word holding (re, im). Only the words of rows below M are
+enabled, so the last beat of a column is partial when M is not a multiple
+of four. The C beats of a row group are written in the C cycles after the
+group completes, lowest column first.
+
+In the int16 format the beats go to a column buffer instead. When a pass
+ends, we read its columns back one row group a cycle, lowest column first,
+and write each group as two packed words of the int16 layout. Column t
+starts at word t·⌈M/8⌉·4, and row m sits in word ⌊m/2⌋ of it, in bits
+32·(m mod 2), with the real part in the low half. The two words are
+written as half of an aligned beat, and only one is enabled when the group
+holds fewer than three rows. For odd M the upper half of the column's last
+word is zero. After the last pass, the beat at word U_WORDS − 4 carries s_t
+as a signed byte at byte t, and zero in the bytes of columns at or above T.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Beats written
+     - Words written
+   * - FP32
+     - T·⌈M/4⌉
+     - M·T
+   * - int16
+     - T·⌈M/4⌉ + 1
+     - T·⌈M/2⌉ + 4
+
+The first row is issued one cycle after the start pulse, and its scaled
+entries are ready 22 cycles later on the default build: 2 (channel buffer
+read), 2 (i2f), 6 (cmac), 2·log2(K_MAX) (tree) and 2 (mul). The read-back
+of a pass takes C·M'/4 cycles, never more than the M' cycles of the next
+pass, so it always ends before the next read-back starts. The last pass is
+followed by the read-back of its C_last columns, one cycle for the scale
+beat, 1 cycle of column buffer read, 2 of f2i16 and 1 of output register,
+and the output pulse follows the last write by one cycle. The FP32 format
+runs the same sequence with its writes suppressed, so both formats take the
+same time and the latency depends on M, K and T alone:
 
 .. code-block:: text
 
-   lat_ub(M, K, T) = M·T + ⌈M/2⌉ + 2 + 2 + 6 + 2·log2(K_MAX) + 2 + 2 + 7
+   lat_ub(M, K, T) = P·M' + C_last·M'/4 + 2 + 2 + 6 + 2·log2(K_MAX) + 2 + 2 + 4
 
-This is 1,087 cycles for M = 64, K = 16, T = 16 and 1,071 cycles for
-M = 32, K = 32, T = 32 on the default build, as measured by
-``make chan-test-ubuild``.
+.. list-table::
+   :header-rows: 1
+
+   * - Job (default build)
+     - C
+     - P
+     - lat_ub (cycles)
+   * - M = 64, K = 16, T = 16
+     - 2
+     - 8
+     - 572
+   * - M = 32, K = 32, T = 32
+     - 1
+     - 32
+     - 1,060
+
+Both figures are measured by ``make chan-test-ubuild``, which checks every
+job's cycles and beat count against these rules.

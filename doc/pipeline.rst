@@ -81,8 +81,13 @@ which is what lets the buffers go without any lock or handshake.
      - ``back_ub_wr_*``, one V entry or one (σ, 1/σ) pair a cycle
      - internal
      - msv_ubuild
-   * - Gram, Σ/V and U exports
-     - ``*_xbuf_wr_*``, one 64-bit word a cycle
+   * - Gram and Σ/V exports
+     - ``gram_xbuf_wr_*`` and ``back_xbuf_wr_*``, one 64-bit word a cycle
+     - ``dma_xbuf_rd_*``, one 256-bit beat a cycle, latency ``XBUF_RD_LAT``
+     - msv_xbuf
+   * - U export
+     - ``ub_xbuf_wr_*``, one 256-bit beat a cycle at an aligned word
+       address, with an enable per 64-bit word (``ub_xbuf_wr_word_en``)
      - ``dma_xbuf_rd_*``, one 256-bit beat a cycle, latency ``XBUF_RD_LAT``
      - msv_xbuf
 

@@ -187,7 +187,8 @@ module msv_top
   logic                    ub_xbuf_wr_valid;
   logic                    ub_xbuf_wr_bank;
   logic [U_XADDR_W-1:0]    ub_xbuf_wr_addr;
-  logic [63:0]             ub_xbuf_wr_data;
+  logic [AXI_DATA_W-1:0]   ub_xbuf_wr_data;
+  logic [3:0]              ub_xbuf_wr_word_en;
 
   logic                    dma_xbuf_rd_valid;
   msv_export_e             dma_xbuf_rd_kind;
@@ -493,6 +494,7 @@ module msv_top
     .ub_xbuf_wr_bank   (ub_xbuf_wr_bank),
     .ub_xbuf_wr_addr   (ub_xbuf_wr_addr),
     .ub_xbuf_wr_data   (ub_xbuf_wr_data),
+    .ub_xbuf_wr_word_en(ub_xbuf_wr_word_en),
     .ub_cmd_done       (ub_cmd_done),
     .ub_cmd_job        (ub_cmd_job)
   );
@@ -529,18 +531,20 @@ module msv_top
   );
 
   msv_xbuf #(
-    .WORDS (U_WORDS)
+    .WORDS    (U_WORDS),
+    .WR_WORDS (4)
   ) u_xbuf_u (
-    .clk      (clk),
-    .rst_n    (rst_n_sync),
-    .wr_valid (ub_xbuf_wr_valid),
-    .wr_bank  (ub_xbuf_wr_bank),
-    .wr_addr  (ub_xbuf_wr_addr),
-    .wr_data  (ub_xbuf_wr_data),
-    .rd_valid (dma_xbuf_rd_valid && (dma_xbuf_rd_kind == EXPORT_U)),
-    .rd_bank  (dma_xbuf_rd_bank),
-    .rd_beat  (dma_xbuf_rd_beat[$clog2((U_WORDS+3)/4)-1:0]),
-    .rd_data  (xu_dma_rd_data)
+    .clk        (clk),
+    .rst_n      (rst_n_sync),
+    .wr_valid   (ub_xbuf_wr_valid),
+    .wr_bank    (ub_xbuf_wr_bank),
+    .wr_addr    (ub_xbuf_wr_addr),
+    .wr_data    (ub_xbuf_wr_data),
+    .wr_word_en (ub_xbuf_wr_word_en),
+    .rd_valid   (dma_xbuf_rd_valid && (dma_xbuf_rd_kind == EXPORT_U)),
+    .rd_bank    (dma_xbuf_rd_bank),
+    .rd_beat    (dma_xbuf_rd_beat[$clog2((U_WORDS+3)/4)-1:0]),
+    .rd_data    (xu_dma_rd_data)
   );
 
 endmodule

@@ -13,6 +13,9 @@ CHAN_C_tb_chan_chbuf :=
 CHAN_C_tb_chan_gram = $(CHAN_MODEL_C)
 CHAN_C_tb_chan_ubuild = $(CHAN_MODEL_C)
 
+# The U builder's testbench also writes the U export buffer
+CHAN_EXTRA_tb_chan_ubuild := rtl/ctrl/msv_xbuf.sv rtl/ctrl/msv_xbuf_chk.sv
+
 CHAN_RTL := rtl/msv_pkg.sv rtl/msv_sched_pkg.sv -f rtl/fpu/files.f -f rtl/chan/files.f
 CHAN_CHECKERS := rtl/common/msv_ram_chk.sv rtl/chan/msv_chbuf_chk.sv rtl/chan/msv_gram_chk.sv \
   rtl/chan/msv_ubuild_chk.sv
@@ -37,10 +40,10 @@ chan-test: chan-test-chbuf chan-test-gram chan-test-ubuild
 
 # One rule per testbench, because a pattern rule cannot take two stems
 define chan_tb_rule
-$$(CHAN_BUILD)/%/$(1)/tb: $$(CHAN_DIR)/$(1).sv $$(CHAN_SV_DEPS)
+$$(CHAN_BUILD)/%/$(1)/tb: $$(CHAN_DIR)/$(1).sv $$(CHAN_SV_DEPS) $$(CHAN_EXTRA_$(1))
 	@mkdir -p $$(dir $$@)
 	$$(CHAN_VERILATOR) $$(CHAN_DEFINES_$$*) --Mdir $$(dir $$@) --top-module $(1) $$(CHAN_RTL) \
-	  $$(CHAN_CHECKERS) $$< $$(CHAN_C_$(1)) -o tb > $$(dir $$@)build.log 2>&1 \
+	  $$(CHAN_CHECKERS) $$(CHAN_EXTRA_$(1)) $$< $$(CHAN_C_$(1)) -o tb > $$(dir $$@)build.log 2>&1 \
 	  || (tail -40 $$(dir $$@)build.log; exit 1)
 endef
 

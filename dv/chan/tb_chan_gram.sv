@@ -77,6 +77,7 @@ msv_chbuf u_chbuf (
     int k;
     int granule;
     int seq;
+    bit want_gram;
     h_pattern_e pattern;
   } job_t;
 
@@ -179,8 +180,9 @@ msv_chbuf u_chbuf (
         want.re = to_fp32(sum_re);
         want.im = to_fp32(sum_im);
 
-        if (hh_count[r][c] != 1 || hh_seen[r][c] != want || xbuf_count[word] != 1
-            || xbuf_seen[word] != 64'(want)) begin
+        if (hh_count[r][c] != 1 || hh_seen[r][c] != want
+            || xbuf_count[word] != (job.want_gram ? 1 : 0)
+            || (job.want_gram && xbuf_seen[word] != 64'(want))) begin
           if (mismatches < 4) begin
             $display(
                 "  %s B[%0d][%0d]: want %08x %08x, Householder %0d x %08x %08x, export %0d x %016x",
@@ -265,6 +267,7 @@ msv_chbuf u_chbuf (
     job.k = k;
     job.pattern = pattern;
     job.seq = jobs.size();
+    job.want_gram = (jobs.size() % 5) != 3;
     job.granule = 0;
     make_channel(m, k, pattern, h);
     jobs.push_back(job);
@@ -280,6 +283,7 @@ msv_chbuf u_chbuf (
     cmd_gram_job.t <= K_W'(1);
     cmd_gram_job.seq <= SEQ_W'(jobs[index].seq);
     cmd_gram_job.granule <= GRANULE_W'(jobs[index].granule);
+    cmd_gram_job.out_mask <= jobs[index].want_gram ? 4'b1111 : 4'b0111;
     @(negedge clk);
     cmd_gram_start <= 1'b0;
   endtask

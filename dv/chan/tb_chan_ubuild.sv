@@ -1,4 +1,5 @@
-// msv_ubuild with msv_chbuf: every U word against the C model's stage 5, latency against lat_ub
+// msv_ubuild with msv_chbuf and the U export buffer: every U word against the C model's stage 5,
+// beats and latency against the schedule
 module tb_chan_ubuild;
   import msv_pkg::*;
   import msv_sched_pkg::*;
@@ -31,7 +32,9 @@ module tb_chan_ubuild;
   logic ub_xbuf_wr_valid;
   logic ub_xbuf_wr_bank;
   logic [U_XADDR_W-1:0] ub_xbuf_wr_addr;
-  logic [63:0] ub_xbuf_wr_data;
+  logic [AXI_DATA_W-1:0] ub_xbuf_wr_data;
+  logic [3:0] ub_xbuf_wr_word_en;
+  logic [AXI_DATA_W-1:0] xbuf_rd_data;
   logic ub_cmd_done;
   msv_job_t ub_cmd_job;
 
@@ -53,25 +56,44 @@ msv_chbuf u_chbuf (
   );
 
   msv_ubuild u_ubuild (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .back_ub_start    (back_ub_start),
-      .back_ub_job      (back_ub_job),
-      .back_ub_wr_valid (back_ub_wr_valid),
-      .back_ub_wr_bank  (back_ub_wr_bank),
-      .back_ub_wr_sigma (back_ub_wr_sigma),
-      .back_ub_wr_row   (back_ub_wr_row),
-      .back_ub_wr_col   (back_ub_wr_col),
-      .back_ub_wr_data  (back_ub_wr_data),
-      .ub_chbuf_rd_valid(ub_chbuf_rd_valid),
-      .ub_chbuf_rd_row  (ub_chbuf_rd_row),
-      .chbuf_ub_rd_data (chbuf_ub_rd_data),
-      .ub_xbuf_wr_valid (ub_xbuf_wr_valid),
-      .ub_xbuf_wr_bank  (ub_xbuf_wr_bank),
-      .ub_xbuf_wr_addr  (ub_xbuf_wr_addr),
-      .ub_xbuf_wr_data  (ub_xbuf_wr_data),
-      .ub_cmd_done      (ub_cmd_done),
-      .ub_cmd_job       (ub_cmd_job)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .back_ub_start     (back_ub_start),
+      .back_ub_job       (back_ub_job),
+      .back_ub_wr_valid  (back_ub_wr_valid),
+      .back_ub_wr_bank   (back_ub_wr_bank),
+      .back_ub_wr_sigma  (back_ub_wr_sigma),
+      .back_ub_wr_row    (back_ub_wr_row),
+      .back_ub_wr_col    (back_ub_wr_col),
+      .back_ub_wr_data   (back_ub_wr_data),
+      .ub_chbuf_rd_valid (ub_chbuf_rd_valid),
+      .ub_chbuf_rd_row   (ub_chbuf_rd_row),
+      .chbuf_ub_rd_data  (chbuf_ub_rd_data),
+      .ub_xbuf_wr_valid  (ub_xbuf_wr_valid),
+      .ub_xbuf_wr_bank   (ub_xbuf_wr_bank),
+      .ub_xbuf_wr_addr   (ub_xbuf_wr_addr),
+      .ub_xbuf_wr_data   (ub_xbuf_wr_data),
+      .ub_xbuf_wr_word_en(ub_xbuf_wr_word_en),
+      .ub_cmd_done       (ub_cmd_done),
+      .ub_cmd_job        (ub_cmd_job)
+  );
+
+  // The export buffer as msv_top connects it, read back through its RAM models
+  msv_xbuf #(
+      .WORDS   (U_WORDS),
+      .WR_WORDS(4)
+  ) u_xbuf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  (ub_xbuf_wr_valid),
+      .wr_bank   (ub_xbuf_wr_bank),
+      .wr_addr   (ub_xbuf_wr_addr),
+      .wr_data   (ub_xbuf_wr_data),
+      .wr_word_en(ub_xbuf_wr_word_en),
+      .rd_valid  (1'b0),
+      .rd_bank   (1'b0),
+      .rd_beat   ('0),
+      .rd_data   (xbuf_rd_data)
   );
 
   typedef enum int {
@@ -89,6 +111,7 @@ msv_chbuf u_chbuf (
     h_pattern_e pattern;
     v_pattern_e v_pattern;
     bit u_int16;
+    bit want_u;
   } job_t;
 
   typedef msv_cfp32_t v_matrix_t[K_MAX][K_MAX];
@@ -111,6 +134,24 @@ msv_chbuf u_chbuf (
   logic [63:0] u_seen[U_WORDS];
   int u_count[U_WORDS];
   int bank_errors;
+  int beats_seen;
+  int beat_errors;
+
+  // Word of the export buffer RAMs, lane by lane because generate indices must be constant
+  function automatic logic [63:0] xbuf_word(input int bank, input int word);
+    int beat;
+    beat = word / 4;
+    case (4 * bank + word % 4)
+      0: return u_xbuf.g_bank[0].g_lane[0].u_ram.g_flop.mem[beat];
+      1: return u_xbuf.g_bank[0].g_lane[1].u_ram.g_flop.mem[beat];
+      2: return u_xbuf.g_bank[0].g_lane[2].u_ram.g_flop.mem[beat];
+      3: return u_xbuf.g_bank[0].g_lane[3].u_ram.g_flop.mem[beat];
+      4: return u_xbuf.g_bank[1].g_lane[0].u_ram.g_flop.mem[beat];
+      5: return u_xbuf.g_bank[1].g_lane[1].u_ram.g_flop.mem[beat];
+      6: return u_xbuf.g_bank[1].g_lane[2].u_ram.g_flop.mem[beat];
+      default: return u_xbuf.g_bank[1].g_lane[3].u_ram.g_flop.mem[beat];
+    endcase
+  endfunction
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -241,7 +282,9 @@ msv_chbuf u_chbuf (
 
     mismatches = 0;
     pitch = (job.m + 3) / 4 * 4;
-    if (job.u_int16) begin
+    if (!job.want_u) begin
+      // Nothing may be written, which the stray-word check below covers
+    end else if (job.u_int16) begin
       logic [63:0] words[U_WORDS];
       bit used[U_WORDS];
       int_export_words = 0;
@@ -249,7 +292,9 @@ msv_chbuf u_chbuf (
       foreach (used[word]) begin
         if (used[word]) begin
           int_export_words++;
-          if (u_count[word] != 1 || u_seen[word] != words[word]) begin
+          if (u_count[word] != 1 || u_seen[word] != words[word] || xbuf_word(
+                  job.seq % 2, word
+              ) != words[word]) begin
             if (mismatches < 4) begin
               $display("  %s int16 word %0d: want %016x, seen %0d x %016x", tag, word, words[word],
                        u_count[word], u_seen[word]);
@@ -266,7 +311,9 @@ msv_chbuf u_chbuf (
           logic [63:0] want;
           word = col * pitch + row;
           want = {32'(u_words[2*(col*job.m+row)+1]), 32'(u_words[2*(col*job.m+row)])};
-          if (u_count[word] != 1 || u_seen[word] != want) begin
+          if (u_count[word] != 1 || u_seen[word] != want || xbuf_word(
+                  job.seq % 2, word
+              ) != want) begin
             if (mismatches < 4) begin
               $display("  %s U[%0d][%0d]: want %016x, seen %0d x %016x", tag, row, col, want,
                        u_count[word], u_seen[word]);
@@ -281,6 +328,11 @@ msv_chbuf u_chbuf (
     end
     check(mismatches == 0, $sformatf("%s: %0d U words wrong, missing or stray", tag, mismatches));
     check(bank_errors == 0, $sformatf("%s: %0d writes to the wrong bank", tag, bank_errors));
+
+    // One aligned beat per four rows of a column, plus the scale beat in the int16 format
+    check(beats_seen == (!job.want_u ? 0 : job.t * ((job.m + 3) / 4) + (job.u_int16 ? 1 : 0)), $sformatf(
+          "%s: %0d export beats", tag, beats_seen));
+    check(beat_errors == 0, $sformatf("%s: %0d unaligned or empty beats", tag, beat_errors));
     check(cycle - start_cycle == longint'(lat_ub(job.m, job.k, job.t)), $sformatf(
           "%s: done after %0d cycles, lat_ub %0d",
           tag,
@@ -306,9 +358,13 @@ msv_chbuf u_chbuf (
     cycle <= cycle + 1;
     if (rst_n) begin
       if (ub_xbuf_wr_valid) begin
-        if (int'(ub_xbuf_wr_addr) < U_WORDS) begin
-          u_seen[ub_xbuf_wr_addr] = ub_xbuf_wr_data;
-          u_count[ub_xbuf_wr_addr]++;
+        beats_seen++;
+        if (ub_xbuf_wr_addr[1:0] != 2'd0 || ub_xbuf_wr_word_en == 4'd0) beat_errors++;
+        for (int word = 0; word < 4; word++) begin
+          if (ub_xbuf_wr_word_en[word] && int'(ub_xbuf_wr_addr) + word < U_WORDS) begin
+            u_seen[int'(ub_xbuf_wr_addr)+word] = ub_xbuf_wr_data[64*word+:64];
+            u_count[int'(ub_xbuf_wr_addr)+word]++;
+          end
         end
         if (ub_xbuf_wr_bank != jobs[running].seq[0]) bank_errors++;
       end
@@ -326,6 +382,8 @@ msv_chbuf u_chbuf (
         running = int'(back_ub_job.seq);
         start_cycle = cycle;
         bank_errors = 0;
+        beats_seen = 0;
+        beat_errors = 0;
       end
     end
   end
@@ -346,6 +404,7 @@ msv_chbuf u_chbuf (
     job.pattern = pattern;
     job.v_pattern = v_pattern;
     job.u_int16 = u_int16;
+    job.want_u = (jobs.size() % 6) != 4;
     job.seq = jobs.size();
     job.granule = 0;
     make_channel(m, k, pattern, h);
@@ -420,6 +479,7 @@ msv_chbuf u_chbuf (
     back_ub_job.seq <= SEQ_W'(jobs[index].seq);
     back_ub_job.granule <= GRANULE_W'(jobs[index].granule);
     back_ub_job.u_int16 <= jobs[index].u_int16;
+    back_ub_job.out_mask <= jobs[index].want_u ? 4'b1111 : 4'b1011;
     @(negedge clk);
     back_ub_start <= 1'b0;
   endtask
@@ -459,6 +519,15 @@ msv_chbuf u_chbuf (
     add_job(M_MAX - 1, K_MAX, K_MAX, H_ALL_MIN, V_WIDE, 1'b1);
     add_job(3, 2, 2, H_ZERO, V_SIGNED_ZEROS, 1'b1);
     add_job(5, 5, 3, H_EXTREMES, V_RANDOM, 1'b1);
+
+    // Four, two and one columns a pass, with short last beats and short last passes
+    add_job(9, K_MAX / 4, K_MAX / 4 - 1, H_RANDOM, V_RANDOM);
+    add_job(9, K_MAX / 4, K_MAX / 4 - 1, H_RANDOM, V_WIDE, 1'b1);
+    add_job(M_MAX - 2, K_MAX / 2, K_MAX / 2 - 1, H_EXTREMES, V_RANDOM);
+    add_job(M_MAX - 1, K_MAX / 2, K_MAX / 2 - 1, H_RANDOM, V_SIGNED_ZEROS, 1'b1);
+    add_job(M_MAX - 3, K_MAX / 2 + 1, 3, H_RANDOM, V_RANDOM, 1'b1);
+    add_job(7, 1, 1, H_MIN_COLUMNS, V_RANDOM, 1'b1);
+    add_job(2, 2, 2, H_RANDOM, V_WIDE);
     for (int index = 0; index < RANDOM_JOBS; index++) begin
       int k;
       int m;

@@ -47,9 +47,13 @@ dma-lint:
 	    k8) d="+define+MSV_K_MAX=8 +define+MSV_M_MAX=32";; esac; \
 	  $(DMA_VERILATOR) --lint-only -Wall $$d dv/dma/lint.vlt --top-module msv_dma \
 	    $(filter-out %msv_xbuf.sv,$(DMA_RTL)) rtl/ctrl/msv_dma_chk.sv rtl/ctrl/msv_dma_fifo_chk.sv || exit 1; \
-	  $(DMA_VERILATOR) --lint-only -Wall $$d dv/dma/lint.vlt --top-module msv_xbuf \
-	    rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv rtl/ctrl/msv_xbuf_chk.sv || exit 1; \
+	  for w in 1 4; do \
+	    $(DMA_VERILATOR) --lint-only -Wall $$d -GWR_WORDS=$$w dv/dma/lint.vlt --top-module msv_xbuf \
+	      rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv rtl/ctrl/msv_xbuf_chk.sv || exit 1; \
+	  done; \
 	  echo "dma-lint verilator $$b: clean"; \
 	done
 	$(DMA_SLANG) --top msv_dma $(filter-out %msv_xbuf.sv,$(DMA_RTL)) rtl/ctrl/msv_dma_chk.sv rtl/ctrl/msv_dma_fifo_chk.sv
 	$(DMA_SLANG) --top msv_xbuf rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv rtl/ctrl/msv_xbuf_chk.sv
+	$(DMA_SLANG) --top msv_xbuf -G WR_WORDS=4 rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv \
+	  rtl/ctrl/msv_xbuf_chk.sv

@@ -44,9 +44,14 @@ def run_row(row, timeout):
             shutil.copy(source, copy)
     target = os.path.join(copy, row["path"])
     lines = open(target).read().split("\n")
-    if row["line"] > len(lines) or lines[row["line"] - 1].strip() != row["old"]:
-        return row, "line gone", ""
-    lines[row["line"] - 1] = lines[row["line"] - 1].replace(row["old"], row["new"])
+    number = row["line"]
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # A line that moved but still exists once is the same line
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone", ""
+        number = matches[0]
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
     try:
         result = subprocess.run(test_command(row["test"]), shell=True, cwd=copy, timeout=timeout,

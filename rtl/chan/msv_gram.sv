@@ -353,7 +353,7 @@ module msv_gram
   assign gram_hh_wr_col = out_col_d2;
   assign gram_hh_wr_data = '{im: entry_im, re: entry_re};
 
-  assign gram_xbuf_wr_valid = out_valid[1];
+  assign gram_xbuf_wr_valid = out_valid[1] && job_q.out_mask[OUT_GRAM];
   assign gram_xbuf_wr_bank = job_bank(job_q);
   assign gram_xbuf_wr_addr = addr_d2;
   assign gram_xbuf_wr_data = {entry_im, entry_re};

@@ -97,8 +97,8 @@ module msv_gram_chk
   // Both buffers get the same entry
   a_writes_paired :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (gram_hh_wr_valid == gram_xbuf_wr_valid)
-    && (!gram_hh_wr_valid || ((gram_xbuf_wr_data == gram_hh_wr_data)
+    (gram_xbuf_wr_valid == (gram_hh_wr_valid && job.out_mask[OUT_GRAM]))
+    && (!gram_xbuf_wr_valid || ((gram_xbuf_wr_data == gram_hh_wr_data)
                               && (gram_hh_wr_bank == gram_xbuf_wr_bank)
                               && (gram_hh_wr_bank == job_bank(
       job

@@ -15,6 +15,7 @@ module msv_ubuild_chk
     input logic                     ub_xbuf_wr_valid,
     input logic                     ub_xbuf_wr_bank,
     input logic     [U_XADDR_W-1:0] ub_xbuf_wr_addr,
+    input logic     [          3:0] ub_xbuf_wr_word_en,
     input logic                     ub_cmd_done,
     input logic                     pipe_sample_valid,
     input logic                     sample_valid_all,
@@ -26,50 +27,38 @@ module msv_ubuild_chk
     input logic                     tree_valid,
     input logic                     pipe_scale_valid,
     input logic                     scale_valid_all,
-    input logic                     scale_valid_any
+    input logic                     scale_valid_any,
+    input logic                     pack_flush,
+    input logic                     pack_pass_last,
+    input logic     [          2:0] pack_drain_left,
+    input logic     [          2:0] pack_read_cols_left,
+    input logic                     pack_read_column_end
 );
 
   logic busy;
   msv_job_t job;
   logic [LAT_W-1:0] cycles;
   logic [LAT_W-1:0] writes;
-  logic [MIDX_W:0] write_row;
-  logic [K_W-1:0] write_col;
-  logic [LAT_W-1:0] expected_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy      <= 1'b0;
-      cycles    <= '0;
-      writes    <= '0;
-      write_row <= '0;
-      write_col <= '0;
+      busy   <= 1'b0;
+      cycles <= '0;
+      writes <= '0;
     end else if (back_ub_start) begin
-      busy      <= 1'b1;
-      cycles    <= LAT_W'(1);
-      writes    <= '0;
-      write_row <= '0;
-      write_col <= '0;
+      busy   <= 1'b1;
+      cycles <= LAT_W'(1);
+      writes <= '0;
     end else begin
       if (ub_cmd_done) busy <= 1'b0;
       cycles <= cycles + 1'b1;
-      if (ub_xbuf_wr_valid) begin
-        writes <= writes + 1'b1;
-        if (32'(write_row) == 32'(job.m) - 1) begin
-          write_row <= '0;
-          write_col <= write_col + 1'b1;
-        end else begin
-          write_row <= write_row + 1'b1;
-        end
-      end
+      if (ub_xbuf_wr_valid) writes <= writes + LAT_W'($countones(ub_xbuf_wr_word_en));
     end
   end
 
   always_ff @(posedge clk) begin
     if (back_ub_start) job <= back_ub_job;
   end
-
-  assign expected_addr = LAT_W'(32'(write_col) * ((32'(job.m) + 3) & ~32'd3) + 32'(write_row));
 
   // Job parameters
   a_job_range :
@@ -104,7 +93,7 @@ module msv_ubuild_chk
 
   a_done_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ub_cmd_done |-> (32'(writes) == (job.u_int16 ? 32'(job.t) * ((32'(job.m) + 1) >> 1) + 4
+    ub_cmd_done |-> (32'(writes) == (!job.out_mask[OUT_U] ? 0 : job.u_int16 ? 32'(job.t) * ((32'(job.m) + 1) >> 1) + 4
                                                  : 32'(job.m) * 32'(job.t))))
   else $error("%m: %0d U words written, M=%0d T=%0d", writes, job.m, job.t);
 
@@ -138,11 +127,11 @@ module msv_ubuild_chk
   )))
   else $error("%m: export write to the wrong bank");
 
-  a_write_address :
+  a_write_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ub_xbuf_wr_valid |-> (job.u_int16 || (32'(ub_xbuf_wr_addr) == 32'(expected_addr)))
+    ub_xbuf_wr_valid |-> (ub_xbuf_wr_addr[1:0] == 2'd0) && (ub_xbuf_wr_word_en != '0)
                          && (32'(ub_xbuf_wr_addr) < U_WORDS))
-  else $error("%m: export word %0d, expected %0d", ub_xbuf_wr_addr, expected_addr);
+  else $error("%m: export beat at word %0d, enables %b", ub_xbuf_wr_addr, ub_xbuf_wr_word_en);
 
   // Operator outputs line up with the entry pipeline
   a_samples_aligned :
@@ -164,31 +153,49 @@ module msv_ubuild_chk
                                                     && (scale_valid_any == pipe_scale_valid))
   else $error("%m: scale multiply out of step");
 
+  // Every group of four rows hands over its beats only once the previous ones are written, and
+  // every pass starts its read-back no earlier than the last read of the previous pass
+  a_drain_free :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_flush |-> (pack_drain_left <= 3'd1))
+  else $error("%m: FP32 beats of the previous rows still held");
+
+  a_read_back_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pack_flush && pack_pass_last) |-> (pack_read_cols_left == '0)
+                                       || ((pack_read_cols_left == 3'd1) && pack_read_column_end))
+  else $error("%m: read-back of the previous pass not finished");
+
 endmodule
 
 bind msv_ubuild msv_ubuild_chk u_ubuild_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .back_ub_start     (back_ub_start),
-    .back_ub_job       (back_ub_job),
-    .back_ub_wr_valid  (back_ub_wr_valid),
-    .back_ub_wr_bank   (back_ub_wr_bank),
-    .back_ub_wr_row    (back_ub_wr_row),
-    .back_ub_wr_col    (back_ub_wr_col),
-    .ub_chbuf_rd_valid (ub_chbuf_rd_valid),
-    .ub_xbuf_wr_valid  (ub_xbuf_wr_valid),
-    .ub_xbuf_wr_bank   (ub_xbuf_wr_bank),
-    .ub_xbuf_wr_addr   (ub_xbuf_wr_addr),
-    .ub_cmd_done       (ub_cmd_done),
-    .pipe_sample_valid (ctrl[S_CMAC].valid),
-    .sample_valid_all  ((&sample_re_valid) && (&sample_im_valid)),
-    .sample_valid_any  ((|sample_re_valid) || (|sample_im_valid)),
-    .pipe_product_valid(ctrl[S_TREE].valid),
-    .product_valid_all (&product_valid),
-    .product_valid_any (|product_valid),
-    .pipe_tree_valid   (ctrl[S_MUL].valid),
-    .tree_valid        (tree_valid),
-    .pipe_scale_valid  (ctrl[S_OUT].valid),
-    .scale_valid_all   (scale_re_valid && scale_im_valid),
-    .scale_valid_any   (scale_re_valid || scale_im_valid)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .back_ub_start       (back_ub_start),
+    .back_ub_job         (back_ub_job),
+    .back_ub_wr_valid    (back_ub_wr_valid),
+    .back_ub_wr_bank     (back_ub_wr_bank),
+    .back_ub_wr_row      (back_ub_wr_row),
+    .back_ub_wr_col      (back_ub_wr_col),
+    .ub_chbuf_rd_valid   (ub_chbuf_rd_valid),
+    .ub_xbuf_wr_valid    (ub_xbuf_wr_valid),
+    .ub_xbuf_wr_bank     (ub_xbuf_wr_bank),
+    .ub_xbuf_wr_addr     (ub_xbuf_wr_addr),
+    .ub_xbuf_wr_word_en  (ub_xbuf_wr_word_en),
+    .ub_cmd_done         (ub_cmd_done),
+    .pipe_sample_valid   (ctrl[S_CMAC].valid),
+    .sample_valid_all    ((&sample_re_valid) && (&sample_im_valid)),
+    .sample_valid_any    ((|sample_re_valid) || (|sample_im_valid)),
+    .pipe_product_valid  (ctrl[S_TREE].valid),
+    .product_valid_all   (&product_valid),
+    .product_valid_any   (|product_valid),
+    .pipe_tree_valid     (ctrl[S_MUL].valid),
+    .tree_valid          (tree_valid),
+    .pipe_scale_valid    (ctrl[S_OUT].valid),
+    .scale_valid_all     ((&scale_re_valid) && (&scale_im_valid)),
+    .scale_valid_any     ((|scale_re_valid) || (|scale_im_valid)),
+    .pack_flush          (u_pack.flush),
+    .pack_pass_last      (u_pack.entry_pass_last),
+    .pack_drain_left     (u_pack.drain_left),
+    .pack_read_cols_left (u_pack.read_cols_left),
+    .pack_read_column_end(u_pack.read_beat_index == u_pack.read_beat_last)
 );

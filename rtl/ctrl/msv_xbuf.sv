@@ -1,17 +1,21 @@
-// Double-buffered export buffer, written a 64-bit word a cycle and read a 256-bit beat a cycle.
-// Each bank is four RAMs holding the words of one lane (word address mod 4), so a producer
-// writes a single word without a mask while msv_dma reads whole beats from the other bank.
+// Double-buffered export buffer, read a 256-bit beat a cycle.
+// Each bank is four RAMs holding the words of one lane (word address mod 4). A producer built
+// with WR_WORDS = 1 writes one 64-bit word a cycle, and one built with WR_WORDS = 4 writes a whole
+// beat with an enable per word. Either way no RAM needs a write mask, and msv_dma reads whole
+// beats from the other bank.
 module msv_xbuf
   import msv_pkg::*;
 #(
-    parameter int unsigned WORDS = 64
+    parameter int unsigned WORDS    = 64,
+    parameter int unsigned WR_WORDS = 1
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
     input  logic                           wr_valid,
     input  logic                           wr_bank,
     input  logic [      $clog2(WORDS)-1:0] wr_addr,
-    input  logic [                   63:0] wr_data,
+    input  logic [        64*WR_WORDS-1:0] wr_data,
+    input  logic [           WR_WORDS-1:0] wr_word_en = '1,
     input  logic                           rd_valid,
     input  logic                           rd_bank,
     input  logic [$clog2((WORDS+3)/4)-1:0] rd_beat,
@@ -25,12 +29,28 @@ module msv_xbuf
   localparam int unsigned WORD_ADDR_W = $clog2(WORDS);
 
   logic [BEAT_W-1:0] wr_beat;
-  logic [1:0] wr_lane;
+  logic [LANES_PER_BEAT-1:0] lane_wr_en;
+  logic [WORD_W-1:0] lane_wr_data[LANES_PER_BEAT];
   logic [WORD_W-1:0] bank_lane_data[2][LANES_PER_BEAT];
   logic rd_bank_q;
 
   assign wr_beat = BEAT_W'(wr_addr >> 2);
-  assign wr_lane = wr_addr[1:0];
+
+  // Lane enables and data, a word by address or a beat by word enable
+  for (genvar lane = 0; lane < LANES_PER_BEAT; lane++) begin : g_lane_write
+    if (WR_WORDS == LANES_PER_BEAT) begin : g_beat
+      // Beat writes are aligned, so the low address bits are zero and left unused
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [1:0] unused_lane;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign unused_lane        = wr_addr[1:0];
+      assign lane_wr_en[lane]   = wr_valid && wr_word_en[lane];
+      assign lane_wr_data[lane] = wr_data[lane*WORD_W+:WORD_W];
+    end else begin : g_word
+      assign lane_wr_en[lane]   = wr_valid && wr_word_en[0] && (wr_addr[1:0] == lane[1:0]);
+      assign lane_wr_data[lane] = wr_data[WORD_W-1:0];
+    end
+  end
 
   // Bank by lane RAM array
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -40,9 +60,9 @@ module msv_xbuf
           .DEPTH(BEATS)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (wr_valid && (wr_bank == bank[0]) && (wr_lane == lane[1:0])),
+          .wr_en  (lane_wr_en[lane] && (wr_bank == bank[0])),
           .wr_addr(wr_beat),
-          .wr_data(wr_data),
+          .wr_data(lane_wr_data[lane]),
           .rd_en  (rd_valid && (rd_bank == bank[0])),
           .rd_addr(rd_beat),
           .rd_data(bank_lane_data[bank][lane])
@@ -67,6 +87,10 @@ module msv_xbuf
 
   if (WORD_ADDR_W < 3) begin : g_size_check
     $error("msv_xbuf needs at least five words");
+  end
+
+  if (WR_WORDS != 1 && WR_WORDS != LANES_PER_BEAT) begin : g_write_width_check
+    $error("msv_xbuf writes one word or one beat");
   end
 
 endmodule

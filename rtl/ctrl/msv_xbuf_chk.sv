@@ -1,12 +1,14 @@
 // Export buffer checker
 module msv_xbuf_chk #(
-    parameter int unsigned WORDS = 64
+    parameter int unsigned WORDS    = 64,
+    parameter int unsigned WR_WORDS = 1
 ) (
     input logic                           clk,
     input logic                           rst_n,
     input logic                           wr_valid,
     input logic                           wr_bank,
     input logic [      $clog2(WORDS)-1:0] wr_addr,
+    input logic [           WR_WORDS-1:0] wr_word_en,
     input logic                           rd_valid,
     input logic                           rd_bank,
     input logic [$clog2((WORDS+3)/4)-1:0] rd_beat
@@ -36,19 +38,36 @@ module msv_xbuf_chk #(
   a_rd_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (32'(rd_beat) < BEATS))
   else $error("%m: beat %0d out of range", rd_beat);
+
+  a_wr_word_en_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !$isunknown(wr_word_en))
+  else $error("%m: word enable is unknown");
+
+  // Beat writes are aligned and write at least one word
+  if (WR_WORDS > 1) begin : g_beat_write
+    a_wr_beat_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (wr_addr[1:0] == 2'd0))
+    else $error("%m: beat write at unaligned word %0d", wr_addr);
+
+    a_wr_word_en :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (wr_word_en != '0))
+    else $error("%m: beat write with word enables %b", wr_word_en);
+  end
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind msv_xbuf msv_xbuf_chk #(
-    .WORDS(WORDS)
+    .WORDS   (WORDS),
+    .WR_WORDS(WR_WORDS)
 ) u_xbuf_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .wr_valid(wr_valid),
-    .wr_bank (wr_bank),
-    .wr_addr (wr_addr),
-    .rd_valid(rd_valid),
-    .rd_bank (rd_bank),
-    .rd_beat (rd_beat)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .wr_valid  (wr_valid),
+    .wr_bank   (wr_bank),
+    .wr_addr   (wr_addr),
+    .wr_word_en(wr_word_en),
+    .rd_valid  (rd_valid),
+    .rd_bank   (rd_bank),
+    .rd_beat   (rd_beat)
 );
