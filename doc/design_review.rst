@@ -28,21 +28,21 @@ yet.
      - Exports drain as soon as their producer finishes. Export banks are
        admission resources held to the producer's finish plus a stated
        drain bound.
-     - COVERAGE_R1
+     - Top-level tests ``back_to_back``, ``large_then_small``, ``large_then_small_k32`` and ``s2_drain`` with fast memory (no overrun), and ``slow_writes`` with memory slower than the bound (every overrun flagged, no beat of a newer job).
    * - R2
      - A job without U never reaches stage 5, so it never retires, and
        every later record and ring stalls behind it.
      - high
      - Every job runs all five stages. The output mask only selects the
        exports.
-     - COVERAGE_R2
+     - Top-level test ``out_masks``: all sixteen output masks, GRAM only and none included, retire in order. Unit tests of msv_gram and msv_ubuild check that an unrequested export buffer is never written.
    * - R3
      - A stream of M=128 jobs every 1,700 cycles: the third job's granules
        free 3,100 cycles after its release, so it is late with any memory.
      - high
      - Admission checks that the granules are free by the release minus the
        prefetch allowance.
-     - COVERAGE_R3
+     - Top-level test ``m128_stream``: M = M_MAX jobs and a mixed M_MAX, M_MAX/2 stream at the earliest releases, no LATE_INPUT.
    * - R4
      - A K=32 job on D&C engine 0, then a K=16 job on engine 1 released
        3,200 cycles later, reaches msv_back first, and both are in stage 4
@@ -51,7 +51,7 @@ yet.
      - Every stage of a new job starts no earlier than the previous job's
        finish there, so jobs never overtake. A checker asserts one job per
        stage.
-     - COVERAGE_R4
+     - Top-level tests ``large_then_small`` and ``large_then_small_k32``. Checker assertions of one job per stage in msv_cmd_chk and every stage checker. Bounded proof of the admit harness in ``make cmd-formal`` (depth 14) that no stage or engine overlaps an earlier job.
    * - R5
      - Ring 1 with release slot+1,200 and ring 0 with release slot+3,700:
        strict-priority fetch admits ring 0 first and rejects ring 1 though
@@ -59,7 +59,7 @@ yet.
      - high
      - Heads of all rings are held, and the eligible head with the
        earliest release is taken. Priority decides only real conflicts.
-     - COVERAGE_R5
+     - Top-level tests ``rings`` and ``s1_conflict``. The ``rings`` test fails at present and is on the known-issues list.
    * - R6
      - A forward timebase step of 1,000 cycles starts an admitted job early,
        on top of the previous one. A backward step stalls the release
@@ -67,55 +67,55 @@ yet.
      - high
      - Reservations run on an internal cycle counter. A discontinuity
        retires unstarted jobs with TIMEBASE_JUMP and flags jobs in flight.
-     - COVERAGE_R6
+     - Top-level test ``timebase_jump`` (forward and backward steps with jobs admitted and in flight), msv_cmd unit test.
    * - R7
      - Slot-relative releases bind to whichever strobe came before
        admission, so a job posted late in a slot runs a slot early or late.
      - medium
      - A slot-relative descriptor names its slot by the low bits of the
        slot count.
-     - COVERAGE_R7
+     - Top-level test ``slot_release``: current, next and past slot posted across a strobe.
    * - R8
      - A D&C engine kept its only output bank until msv_back finished, so
        stage 3 waited on stage 4.
      - medium
      - Double-buffered output banks per engine and a reflector store of
        four slots.
-     - COVERAGE_R8
+     - Top-level test ``back_to_back`` at the earliest admissible releases with no RELEASE_CONFLICT. Stage checkers assert that a stage receives a job only when free.
    * - R9
      - A sequential close-pole scan has to reserve about 650 cycles at
        K=16, which takes the job past the 6,000-cycle cap.
      - high
      - Deflation has bounded, data-independent depth, and its cost is in
        the D&C schedule.
-     - COVERAGE_R9
+     - Top-level tests ``degenerate`` and ``latency`` (zero spread). The schedule at M=64, K=16, T=16 still misses the 6,000-cycle cap, see the known issues.
    * - R10
      - A working matrix in one 1R1W macro gives one word a cycle, so each
        reflector costs about i(i+1) cycles.
      - medium
      - The working matrix and its input buffer are banked by lane.
-     - COVERAGE_R10
+     - msv_hh unit test measures 84 + i cycles per reflector against the budget of about 90 + i. Synthesis of msv_hh_store and msv_hh_tree alone, not of the whole msv_hh.
    * - R11
      - A reflector slot of 528 words cannot hold the vectors, scales and
        phases at K=32.
      - medium
      - A slot holds K_MAX(K_MAX+3)/2 words (560 at K_MAX=32), laid out in
        the stage 2 listing.
-     - COVERAGE_R11
+     - msv_hh and msv_back unit tests at K = 32 with complex phases on every column, bit for bit against the reference model. Top-level tests ``large_then_small_k32`` and ``large_k``.
    * - R12
      - The reduced builds miss the default build's latency and interval
        targets.
      - medium
      - No hardware change. The targets bind the default build, and the
        schedule table of every tested build is published.
-     - COVERAGE_R12
+     - ``make schedule`` generates the table of every tested build (``doc/schedule_table.rst``). The unit tests run the reduced builds. The top-level testbench has not been run on the reduced builds.
    * - R13
      - A block-only reset leaves AXI bursts half done, and a doorbell in
        the first cycle after reset is lost.
      - medium
      - rst_n is shared with the AXI and APB ports. PREADY and every VALID
        and READY output are low during the internal reset.
-     - COVERAGE_R13
+     - Top-level test ``reset_traffic``: reset in mid-traffic with the memory model reset, then an APB access in the first cycle after reset waits with PREADY low and completes. Unit tests of every stage reset in mid-job.
    * - S1
      - Ring 3 job B (release 20,000) and ring 0 job A (release 20,100),
        ADMIT_WINDOW 8,000: only B is eligible at 12,000, so B is admitted
@@ -124,7 +124,7 @@ yet.
      - The candidate is checked against every higher-priority head whose
        release is known, inside the window or not, and lower rings wait
        while a higher ring's head register is being refilled.
-     - COVERAGE_S1
+     - Top-level test ``s1_conflict``.
    * - S2
      - Job A's 1,024-beat U export becomes ready one cycle before job C's
        34-beat Gram export. Drained in readiness order, C waits behind all
@@ -133,7 +133,7 @@ yet.
      - The write port serves ready exports round-robin one burst at a time,
        and the drain bound is 112 cycles per 16-beat burst plus
        WRITE_ALLOW.
-     - COVERAGE_S2
+     - Top-level test ``s2_drain``.
    * - S3
      - Job A is not started with 16 row reads outstanding and retires at
        once. Job B takes its slot, and A's late rows are counted as B's.
@@ -141,7 +141,7 @@ yet.
      - A job that does not start has its unissued rows cancelled and
        retires only after every issued read has returned. Prefetch
        responses are per prefetch.
-     - COVERAGE_S3
+     - Top-level test ``s3_late_rows``, and the msv_dma unit test of cancel semantics.
    * - S4
      - A full completion ring with a running job, then a descriptor with
        M<K: its PARAM_ERROR record either overwrites an unread record or is
@@ -149,17 +149,17 @@ yet.
      - high
      - A descriptor is taken only with a reserved job slot and completion
        place. A ring without them waits without blocking the others.
-     - COVERAGE_S4
+     - Top-level test ``s4_cring_full``.
    * - S5
      - TRUNC_FRAC = 0 and an all-zero second column: σ_2 = 0 is not below
        0 × σ_max, so 1/σ_2 is infinity and U's second column is NaN.
      - high
      - A zero σ is always truncated, with 1/σ = 0.
-     - COVERAGE_S5
+     - Top-level test ``s5_zero_sigma``, and the msv_back unit test with TRUNC_FRAC 0 and a zero eigenvalue.
    * - S6
      - A +5,000 timebase correction 500 cycles after a strobe: a
        slot-relative head not yet admitted starts 5,000 cycles early with
        no flag.
      - medium
      - The size of every jump is added to SLOT_TIME.
-     - COVERAGE_S6
+     - Top-level test ``s6_slot_jump``.

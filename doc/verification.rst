@@ -122,10 +122,11 @@ the export layouts.
 Checks of the model
 -------------------
 
-``make model-test`` runs the first four checks below, and
-``make model-test-dc-bounds`` and ``make accuracy`` run on their own
-because both fail on the known issue below. Each prints its figures and a
-final ``N passed, M failed`` line, and exits non-zero on any failure.
+``make model-test`` runs the first four checks below.
+``make model-test-dc-bounds`` and ``make accuracy`` are separate targets,
+and ``make model-test-dc-probe`` is kept out of the regression because it
+fails on the known issue below. Each prints its figures and a final
+``N passed, M failed`` line, and exits non-zero on any failure.
 
 .. list-table::
    :header-rows: 1
@@ -162,21 +163,36 @@ final ``N passed, M failed`` line, and exits non-zero on any failure.
        −32768, duplicate columns, rank 2 of 8, equal-norm orthogonal
        Walsh columns, a zero leading element, a single non-zero sample or
        row) with no NaN or infinity, the expected rank, and deflations
-       where merges must deflate.
+       where merges must deflate. Directed int16 columns with values
+       worked out from the format rules: a saturating sample, ties to
+       even, the shift clamp at 127, and zero and truncated columns.
    * - ``model-test-listing``
      - A second rendering of the stage 2 to 5 listings in NumPy float32,
        written apart from the C code, compared word for word with the
        model: T, every written reflector word, Λ, Q_D, the deflation
        count, σ, 1/σ, V, the rank, U in both formats and the int16
        shifts, on eight random channels from
-       2 × 2 to 32 × 32 and on ten T matrices with close poles, where the
-       rotation tree runs. It flushes tiny results before rounding and
+       2 × 2 to 32 × 32, on ten T matrices with close poles, where the
+       rotation tree runs, and on the directed T of K = 2 and K = 14,
+       whose secular steps land on a bracket end or round to tau = 0.
+       It flushes tiny results before rounding and
        does not canonicalize NaNs, which only matters on inputs that
        these cases do not reach.
    * - ``model-test-dc-bounds``
      - The bounds that need converged D&C roots, on the same channels and
        on clustered T matrices: T Q_D = Q_D Λ, Q_D and V orthonormal and
-       B V = V Λ, all within 1e-4, and a directed 2 × 2 T.
+       B V = V Λ, all within 1e-4, and a directed 2 × 2 T whose smaller
+       root lands on an end of its bracket.
+   * - ``model-test-dc-probe``
+     - The D&C stage alone at iters = 10 on 120,000 synthetic T
+       (K from 2 to 32, non-negative off-diagonals, random, clustered and
+       graded diagonals) and one directed graded T of K = 14:
+       ‖T Q_D − Q_D Λ‖_F / ‖T‖_F and max |Q_D^T Q_D − I| below 1e-4. Every
+       T that misses is compared word for word with the NumPy rendering of
+       the listing and tried again at iters = 15. Then 2,000 whole jobs on
+       channels with up to 60 dB of column power spread and up to 99 % of
+       the power in a common component, against the bounds of
+       ``model-test-dc-bounds``.
    * - ``accuracy``
      - ``dv/accuracy/accuracy.py``, 200 i.i.d. Rayleigh draws per case at
        0 dB SNR per link, iters = 10. The achievable rate with K = 16,
@@ -192,6 +208,26 @@ amplitude. A real or imaginary part of a CN(0, 1) entry clips only beyond
 Both the model and the float64 reference are scored on the quantized
 channel, so the difference is that of the decomposition alone.
 
+With the stage 3 listing as it stands, ``make model-test``,
+``make model-test-dc-bounds`` and ``make accuracy`` pass, and the
+accuracy harness measures the figures below on 200 draws per case.
+
+.. list-table:: Measured by ``make accuracy``
+   :header-rows: 1
+
+   * - Case
+     - Rate or capacity against float64
+     - Worst max |V^H V − I|
+     - Worst ‖BV − VΛ‖_F / ‖B‖_F
+   * - K = 16, M = 128
+     - below 0.001 %
+     - 1.4e-6
+     - 5.7e-7
+   * - 8 panels of M = 32, K = 32, T = 16
+     - below 0.001 %
+     - 1.8e-6
+     - 9.6e-7
+
 The latency of the model is a function of (M, K, T, iters) and the build
 only, because ``msv_model_latency`` takes no data. ``model-test-stages``
 also checks that it returns the same values before and after jobs on
@@ -200,17 +236,26 @@ random, zero and saturated channels.
 Known issues
 ------------
 
-The D&C listing misses the residual bound at iters = 10. An iteration
-rejects a step when ``tn`` lands on the end of the bracket, which happens
-once the root has converged and ``eta`` is below half an ulp of ``tau``,
-and it then bisects from a bracket that may be many iterations old. A
-converged root is thrown away and is not found again within the remaining
-iterations. With the listing as written, ``make accuracy`` measures a worst
-‖BV − VΛ‖_F / ‖B‖_F of 6.4e-4 for K = 16 and 1.0e-3 for M = K = 32, and
-``make model-test-dc-bounds`` fails 32 of its 292 checks. On a copy of the
-model that keeps ``tau`` when ``tn`` equals ``tau``, both residuals fall
-below 1e-6 and every check passes, so this is the change we propose for
-the listing.
+``make model-test-dc-probe`` fails 24 of its 120,001 T matrices at
+iters = 10, with a worst ‖T Q_D − Q_D Λ‖_F / ‖T‖_F of 1.0e-2, while Q_D
+stays orthonormal to 1e-6. Every failing matrix is within the bound at
+iters = 15. The cause is a root that lies very close to its own pole
+because its weight is tiny against the gap to the next pole. The
+iteration starts at the middle of the interval, and the step
+``tn = add(tau, eta)`` then rounds to zero or to just below the bracket,
+so it is rejected and the lane bisects, halving tau once an iteration.
+The first step is accepted only when one ulp of tau has come down to about
+the size of the root, which can take more than ten iterations. In the
+directed K = 14 case a level 3 root 2.6e-5 above its pole, with a weight
+of 5e-5 and a gap of 5e6, bisects 11 times before its first accepted step.
+
+The model gives the same bits as the NumPy rendering of the listing on all
+24 matrices, so this is a property of the listing. The 2,000 graded
+channels of the same target stay below 5e-6 (‖BV − VΛ‖_F / ‖B‖_F), so T
+matrices of this kind seem to be rare from real channels, but nothing in
+the listing bounds them. We expect that starting the iteration nearer the
+pole, or taking the step from the origin rather than from tau, would avoid
+the bisections, but neither has been tried.
 
 Top-level testbench
 -------------------
@@ -277,6 +322,14 @@ release_time plus the deadline, WRITE_BUS_ERROR exactly when one of its
 export bursts got an error response, and rank and ndefl from the model.
 A job that did not run must have zero times, rank and ndefl, and must
 not have written any export byte.
+
+The generated C++ of the full design is large, so it is compiled with low
+optimization and with Verilator already exited, to bound the memory of the
+build. A clean ``make tb-build`` took about 20 minutes with four compile
+jobs (``TB_CXX_JOBS``), and ``make tb-test`` then ran in about three
+minutes on eight cores. ``+SLACK=<n>`` moves every release that a test
+places at the earliest admissible cycle n cycles later, which helps to
+bound an unexpected rejection.
 
 The testbench is built with ``--x-assign unique --x-initial unique``, and
 every run uses ``+verilator+rand+reset+2`` with the test's seed. The cycle

@@ -1,0 +1,280 @@
+Test plan
+=========
+
+The top-level tests drive ``msv_top`` through its ports only, as firmware and
+a memory system would. Each test posts jobs into descriptor rings, lets the
+block fetch, run and retire them, and checks every record and every export
+against the C reference model. The testbench itself is described in
+``doc/verification.rst`` (section "Top-level testbench"). This page lists
+what each test does, which cover points it is expected to hit, and which
+design review finding it covers (``doc/design_review.rst``).
+
+Every test runs from random initial state with assertions on, and every job
+it posts gets the full scoreboard check. The checks that apply to all tests
+are not repeated in the table below:
+
+* the Gram, Σ, V and U exports of every job that ran are bit-exact against
+  the model, and no byte outside a requested export or a record slot is
+  written (padding between V and U columns included);
+* every record field is checked, start_time equals the release, and
+  finish_time − start_time equals the schedule table;
+* every job posts exactly one record with its own tag, in submission order
+  within its ring;
+* the AXI master obeys the rules of ``doc/interface.rst`` (INCR bursts of
+  size 5, fixed cache and protection attributes, no 4 KB crossing, 32-byte
+  alignment, IDs, at most 16 reads outstanding, write bursts of at most
+  16 beats, stable payloads while VALID waits, nothing valid in reset);
+* at the end of a test without a reset, the five RC counters equal the
+  totals of the records.
+
+Tests
+-----
+
+The regression list is ``dv/tb/regression.list``. ``make tb-test`` runs it,
+and ``make tb-run TEST=<name> SEED=<n>`` runs one test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 47 20 15
+
+   * - Test
+     - Stimulus and expected result
+     - Cover points
+     - Findings
+   * - ``single``
+     - Eight jobs of K up to 4, one at a time, with random M from K to
+       M_MAX, T, iters from 1 to 31, output mask and deadline. The first has
+       M = K and every output. All must run.
+     - ``outcome_ok``, ``k_1`` to ``k_4``, ``m_equal_k``, ``flag_deadline_miss``
+     - 
+   * - ``back_to_back``
+     - Ten random jobs of K up to 4, every output, at the earliest releases
+       that the admission rules allow. Memory is fast, so no job may
+       overrun or be rejected.
+     - ``outcome_ok``, ``out_mask_15``
+     - R1, R8
+   * - ``out_masks``
+     - Sixteen jobs, one for each output mask including GRAM only and none,
+       at the earliest releases. All must run and retire in order.
+     - ``out_mask_0`` to ``out_mask_15``
+     - R2
+   * - ``large_then_small``
+     - A job of M = M_MAX, K = 4, 31 iterations, then six tiny jobs at the
+       earliest releases. No overtaking, no overrun.
+     - ``m_max``, ``iters_31``, ``k_1``
+     - R1, R4
+   * - ``large_then_small_k32``
+     - As above with the large job at K = K_MAX.
+     - ``k_17_to_32``
+     - R1, R4, R11
+   * - ``m128_stream``
+     - Five jobs of M = M_MAX, then M_MAX and M_MAX/2 alternating, at the
+       earliest releases. No LATE_INPUT and no rejection.
+     - ``m_max``
+     - R3
+   * - ``backpressure``
+     - Eight random jobs with every AXI channel ready or valid half of the
+       time, read latencies up to 30 cycles, write responses up to 20 and
+       read data of different IDs interleaved.
+     - ``write_partial_strobe``, ``write_burst_16_beats``
+     - 
+   * - ``slow_writes``
+     - Eight M = M_MAX jobs with the write channels far slower than the
+       drain bound and WRITE_ALLOW 0. WRITE_OVERRUN is allowed and must
+       occur at least once. Every written export word must still be exact.
+     - ``flag_write_overrun``
+     - R1
+   * - ``reset_traffic``
+     - Six jobs posted, and a reset after the first record while the others
+       are in flight or admitted. An ID read starts in the first cycle
+       after rst_n rises, then a register write after a second reset. Both
+       must wait and complete. Three new jobs then run normally.
+     - 
+     - R13
+   * - ``degenerate``
+     - All-zero, rank-deficient, −32768, saturated, small-valued,
+       equal-norm orthogonal (Walsh columns) and zero-last-column channels
+       for K from 1 to 4. Exact against the model, no NaN or infinity.
+     - ``channel_*``, ``rank_below_t``, ``deflation``
+     - R9
+   * - ``param_error``
+     - M < K (twice), T = 0, T > K, iters = 0, K = 0, M over
+       M_MAX, K over K_MAX, a misaligned input address, stride, Σ/V address
+       and a U stride below the column size, each giving PARAM_ERROR with
+       release_time 0, in order with two valid jobs. A misaligned address
+       of an export that is not requested is no error.
+     - ``outcome_param_error``
+     - 
+   * - ``release_busy``
+     - A second job released while stage 1 still holds the first gets
+       RELEASE_CONFLICT. A third at its earliest release runs.
+     - ``outcome_release_conflict``
+     - 
+   * - ``late_input``
+     - The channel rows of a job return 3,000 cycles late, so its release
+       comes first. LATE_INPUT, then a normal job runs.
+     - ``outcome_late_input``
+     - 
+   * - ``rings``
+     - Twelve jobs spread over the four rings, releases interleaved at the
+       earliest admissible spacing. All must run.
+     - ``ring_0`` to ``ring_3``
+     - R5
+   * - ``s1_conflict``
+     - Ring 3 job at release 20,000 and ring 0 job at 20,100, both M = 64,
+       K = 16, ADMIT_WINDOW 8,000, both heads present from the start. The
+       ring 3 job gets RELEASE_CONFLICT and the ring 0 job runs.
+     - ``outcome_release_conflict``
+     - R5, S1
+   * - ``s2_drain``
+     - Job A (M = 128, K = 32, T = 32, U) and job C (M = 64, K = 16, GRAM)
+       whose stage 1 finishes one cycle after A's stage 5, with memory
+       taking a beat every cycle. No WRITE_OVERRUN and C's Gram exact.
+     - ``k_17_to_32``
+     - R1, S2
+   * - ``s3_late_rows``
+     - Job A (M = 64) gets LATE_INPUT with its last 16 rows outstanding.
+       Ten jobs follow at the earliest releases, so every job slot and
+       granule is reused. Each either runs with exact results or gets
+       LATE_INPUT.
+     - ``outcome_late_input``
+     - S3
+   * - ``s4_cring_full``
+     - A completion ring of 8 entries, software reading nothing: six
+       records written, a seventh job running, then a descriptor with
+       M < K. CRING_HEAD stays at 7 and DRING_HEAD does not pass the bad
+       descriptor until software frees places. Its PARAM_ERROR record
+       then follows in order.
+     - ``outcome_param_error``
+     - S4
+   * - ``s5_zero_sigma``
+     - TRUNC_FRAC 0, K = 2, T = 2, first column non-zero and second zero.
+       σ_2 and 1/σ_2 are zero and U column 2 is exactly +0, checked
+       directly as well as against the model.
+     - ``rank_below_t``
+     - S5
+   * - ``s6_slot_jump``
+     - A strobe at timebase 100,000, a +5,000 jump 500 cycles later, and a
+       descriptor for that slot with release offset 8,000 still waiting in
+       its head register. SLOT_TIME reads 105,000 and the job starts at
+       113,000, which is 8,000 cycles after the strobe.
+     - 
+     - S6, R7
+   * - ``slot_release``
+     - Slot-relative descriptors for the current, the next and a past slot,
+       posted 4,000 cycles before a strobe, and two more after it. The past
+       slots get RELEASE_CONFLICT, the others start at their slot time plus
+       offset.
+     - ``outcome_release_conflict``
+     - R7
+   * - ``timebase_jump``
+     - A forward jump of 5,000 and a backward jump of 3,000, each while one
+       job is in stage 2 and another is admitted. The admitted job retires
+       with TIMEBASE_JUMP, the job in flight carries the flag and exact
+       results, and a third job posted beyond the window runs normally.
+       TBJUMP_OLD, TBJUMP_NEW and the interrupt status are checked.
+     - ``outcome_timebase_jump``, ``flag_timebase_jump``
+     - R6
+   * - ``bus_errors``
+     - A SLVERR on one H row (INPUT_BUS_ERROR), a DECERR on the first U
+       beat (WRITE_BUS_ERROR, other exports exact), a SLVERR on a record
+       slot (record lost, CRING_HEAD still advances) and a SLVERR on ring
+       1's descriptors (ring 1 halts with error 1, ring 0 goes on,
+       BUSERR_INFO and the interrupts checked). Re-enabling ring 1 runs the
+       descriptor.
+     - ``read_error_response``, ``write_error_response``,
+       ``outcome_input_bus_error``, ``flag_write_bus_error``
+     - 
+   * - ``registers``
+     - Reset values of every register, RW and RO behaviour, PSLVERR and
+       zero data on unmapped addresses, ring registers ignored while the
+       ring is enabled, DRING_BASE bits 5:0, PHASE after enable, the
+       TIMEBASE capture, SLOT_COUNT and SLOT_TIME.
+     - 
+     - 
+   * - ``concurrent_clear``
+     - The cycle in which TIMEBASE_JUMP sets is found from the rise of
+       ``irq``, then a write of 1 to clear is placed two cycles before, in
+       and one and two cycles after it. The bit must survive every clear
+       up to the event cycle and be cleared after it.
+     - 
+     - 
+   * - ``large_k``
+     - Random jobs of K = 8, 16 and K_MAX, then two tiny jobs, at the
+       earliest releases.
+     - ``k_5_to_8``, ``k_9_to_16``, ``k_17_to_32``
+     - R11
+   * - ``latency``
+     - A steady stream of M = 64, K = 16, T = 16, 10-iteration jobs at the
+       earliest releases, random and then degenerate channels (20 and 4 in
+       the regression). Every latency must equal the table, the spread
+       must be zero and the table value must be within the 6,000-cycle
+       cap. With ``+SQUARE=1`` the shape is M = K = T = 32 and the cap
+       12,000.
+     - ``channel_*``
+     - R9
+
+Requirement targets
+-------------------
+
+``make tb-latency`` runs the latency test at the requirements' counts,
+2,000 random and 200 degenerate channels, once at M = 64, K = 16, T = 16
+with 10 iterations (cap 6,000 cycles) and once at M = K = T = 32 (cap
+12,000 cycles). It prints the smallest and largest latency seen, the
+spread and the table value. ``make tb-test`` runs the same test with 20
+random and 4 degenerate channels. The initiation interval target is not
+measured here, because the tests place releases by the admission rules
+rather than search for the smallest admitted spacing.
+
+Cover points
+------------
+
+The scoreboard and the memory model count the cover points below, every
+test prints its counts, and ``make tb-test`` lists the points that no test
+of the regression hit. The list is ``dv/tb/cover_points.list``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit when
+   * - ``outcome_<name>``
+     - A record carries that outcome (six points)
+   * - ``flag_<name>``
+     - A record carries that flag (four points)
+   * - ``ring_0`` to ``ring_3``
+     - A record arrives on that ring
+   * - ``record_phase_0``
+     - A record is written on the second pass of its completion ring
+   * - ``out_mask_0`` to ``out_mask_15``
+     - A job with that output mask ran
+   * - ``k_1`` to ``k_4``, ``k_5_to_8``, ``k_9_to_16``, ``k_17_to_32``
+     - A job of that K ran
+   * - ``m_equal_k``, ``m_max``, ``t_1``, ``t_equal_k``, ``iters_1``,
+       ``iters_31``
+     - A job at that limit ran
+   * - ``channel_<kind>``
+     - A job with that kind of channel ran (eight kinds)
+   * - ``rank_below_t``, ``deflation``
+     - A job ran with a truncated singular value, or with at least one
+       deflation
+   * - ``read_burst_ends_at_4k``, ``write_burst_ends_at_4k``
+     - A burst ends exactly at a 4 KB boundary
+   * - ``read_error_response``, ``write_error_response``
+     - The memory model answered a burst with an error
+   * - ``write_burst_16_beats``, ``write_partial_strobe``
+     - A write burst of the largest length, or a beat with some strobes low
+   * - ``reads_outstanding_16``
+     - Sixteen read bursts were outstanding at once
+
+Not covered here
+----------------
+
+The following are not covered by the top-level tests. R10 (cycles per
+reflector) and R12 (the tables of the reduced builds) belong to the
+Householder unit test and the schedule generator, and the regression runs
+on the default build only. The int16 U export is not built yet (the U
+builder listing says that such a job gets the FP32 words), so no test
+requests it. The rule that a counter event in the cycle of its clear is
+kept has no test, because the cycle of a counter event cannot be seen at
+the ports.

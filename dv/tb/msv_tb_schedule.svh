@@ -1,0 +1,135 @@
+// Admission rules of the specification, on the timebase, for tests that place releases exactly
+
+class msv_tb_schedule;
+  int unsigned prefetch_allow = 1024;
+  int unsigned write_allow = 256;
+  int unsigned m_max = msv_pkg::M_MAX;
+
+  longint stage_free[6];
+  longint engine_free[2];
+  longint granule_free[8];
+  int granule_next;
+  int admitted;
+  longint bank_free[3][2];
+
+  function void clear();
+    foreach (stage_free[i]) stage_free[i] = 0;
+    foreach (engine_free[i]) engine_free[i] = 0;
+    foreach (granule_free[i]) granule_free[i] = 0;
+    foreach (bank_free[i, j]) bank_free[i][j] = 0;
+    granule_next = 0;
+    admitted = 0;
+  endfunction
+
+  static function int unsigned stage_latency(msv_tb_job job, int stage);
+    case (stage)
+      1: return msv_sched_pkg::lat_gram(job.m, job.k);
+      2: return msv_sched_pkg::lat_hh(job.k);
+      3: return msv_sched_pkg::lat_dc(job.k, job.iters);
+      4: return msv_sched_pkg::lat_back(job.k, job.t);
+      default: return msv_sched_pkg::lat_ub(job.m, job.k, job.t);
+    endcase
+  endfunction
+
+  static function int unsigned total_latency(msv_tb_job job);
+    return msv_sched_pkg::lat_total(job.m, job.k, job.t, job.iters);
+  endfunction
+
+  // Start of a stage relative to the release
+  static function longint stage_offset(msv_tb_job job, int stage);
+    longint offset = 0;
+    for (int s = 1; s < stage; s++) offset += stage_latency(job, s);
+    return offset;
+  endfunction
+
+  function int granule_count(msv_tb_job job);
+    int granule_rows;
+    granule_rows = m_max / 4;
+    return (job.m + granule_rows - 1) / granule_rows;
+  endfunction
+
+  function longint drain_bound(int beats);
+    return 112 * ((beats + 15) / 16) + write_allow;
+  endfunction
+
+  // Σ and V share one bank, drained as one export of both beat counts
+  function int export_beats(msv_tb_job job, int kind);
+    case (kind)
+      0: return job.gram_beats();
+      1:
+      return (job.out_mask[OUT_SIGMA] ? job.sigma_beats() : 0) +
+          (job.out_mask[OUT_V] ? job.v_beats() : 0);
+      default: return job.u_beats();
+    endcase
+  endfunction
+
+  function bit wants_export(msv_tb_job job, int kind);
+    case (kind)
+      0: return job.out_mask[OUT_GRAM];
+      1: return job.out_mask[OUT_SIGMA] || job.out_mask[OUT_V];
+      default: return job.out_mask[OUT_U];
+    endcase
+  endfunction
+
+  static function int producer_stage(int kind);
+    return (kind == 0) ? 1 : (kind == 1) ? 4 : 5;
+  endfunction
+
+  // Earliest release that admission accepts, given the jobs admitted so far
+  function longint earliest_release(msv_tb_job job, longint not_before);
+    longint release_time;
+    int bank;
+    int engine;
+    release_time = not_before;
+    bank = admitted % 2;
+    engine = admitted % 2;
+    for (int s = 1; s <= 5; s++) begin
+      longint limit;
+      limit = (s == 3) ? engine_free[engine] : stage_free[s];
+      if (limit - stage_offset(job, s) > release_time) release_time = limit - stage_offset(job, s);
+    end
+    for (int g = 0; g < granule_count(job); g++) begin
+      longint limit;
+      limit = granule_free[(granule_next+g)%8] + prefetch_allow;
+      if (limit > release_time) release_time = limit;
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      if (wants_export(job, kind)) begin
+        longint limit;
+        limit = bank_free[kind][bank] - stage_offset(job, producer_stage(kind));
+        if (limit > release_time) release_time = limit;
+      end
+    end
+    return release_time;
+  endfunction
+
+  function bit admissible(msv_tb_job job, longint release_time);
+    return earliest_release(job, release_time) == release_time;
+  endfunction
+
+  function void admit(msv_tb_job job, longint release_time);
+    int bank;
+    int engine;
+    bank   = admitted % 2;
+    engine = admitted % 2;
+    for (int s = 1; s <= 5; s++) begin
+      longint finish;
+      finish = release_time + stage_offset(job, s) + stage_latency(job, s);
+      if (s == 3) engine_free[engine] = finish;
+      else stage_free[s] = finish;
+    end
+    for (int g = 0; g < granule_count(job); g++) begin
+      granule_free[(granule_next+g)%8] = release_time + total_latency(job);
+    end
+    granule_next = (granule_next + granule_count(job)) % 8;
+    for (int kind = 0; kind < 3; kind++) begin
+      if (wants_export(job, kind)) begin
+        int stage;
+        stage = producer_stage(kind);
+        bank_free[kind][bank] = release_time + stage_offset(job, stage) +
+            stage_latency(job, stage) + drain_bound(export_beats(job, kind));
+      end
+    end
+    admitted++;
+  endfunction
+endclass
