@@ -258,7 +258,10 @@ header ``sw/msv_regs.h`` gives the same map.
      - 0
      - Latest bus error: source in bits 1:0 (0 descriptor read, 1 channel
        read, 2 export write, 3 record write), ring in 3:2, response in
-       5:4, bit 31 set once any error was captured
+       5:4, bit 31 set once any error was captured. A burst is captured
+       once, at its first beat or response that is not OKAY. Channel reads
+       and export writes report ring 0. When a read and a write fail in the
+       same cycle, only the write is captured.
    * - 0x060
      - CNT_JOBS
      - RC

@@ -269,6 +269,14 @@ package msv_pkg;
     logic bus_error;
   } msv_rec_rsp_t;
 
+  // Latest bus error, from msv_dma to the error capture registers
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [1:0] source;
+    logic [RING_W-1:0] ring;
+    logic [1:0] resp;
+  } msv_buserr_t;
+
   // Buffer selection, all derived from the admission sequence number
   // The accessors and FP32 helpers take whole values and read a few bits of them.
   /* verilator lint_off UNUSEDSIGNAL */

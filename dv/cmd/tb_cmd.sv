@@ -23,6 +23,7 @@ module tb_cmd;
   localparam logic [11:0] R_TBJUMP_OLD_LO = 12'h040;
   localparam logic [11:0] R_TBJUMP_NEW_LO = 12'h048;
   localparam logic [11:0] R_BUSERR_ADDR_LO = 12'h050;
+  localparam logic [11:0] R_BUSERR_ADDR_HI = 12'h054;
   localparam logic [11:0] R_BUSERR_INFO = 12'h058;
   localparam logic [11:0] R_CNT_JOBS = 12'h060;
   localparam logic [11:0] R_CNT_DEADLINE_MISS = 12'h064;
@@ -92,6 +93,8 @@ module tb_cmd;
   logic dma_cmd_rec_req_ready = 1'b0;
   msv_rec_rsp_t dma_cmd_rec_rsp = '0;
   logic dma_cmd_rec_rsp_valid = 1'b0;
+  logic dma_cmd_buserr_valid = 1'b0;
+  msv_buserr_t dma_cmd_buserr = '0;
 
   logic cmd_gram_start;
   msv_job_t cmd_gram_job;
@@ -155,6 +158,8 @@ module tb_cmd;
       .dma_cmd_rec_req_ready  (dma_cmd_rec_req_ready),
       .dma_cmd_rec_rsp        (dma_cmd_rec_rsp),
       .dma_cmd_rec_rsp_valid  (dma_cmd_rec_rsp_valid),
+      .dma_cmd_buserr_valid   (dma_cmd_buserr_valid),
+      .dma_cmd_buserr         (dma_cmd_buserr),
       .cmd_gram_start         (cmd_gram_start),
       .cmd_gram_job           (cmd_gram_job),
       .gram_hh_start          (gram_hh_start),
@@ -191,6 +196,30 @@ module tb_cmd;
     return 1'b0;
   endfunction
 
+  // Bus error reports, one a cycle. Each failing request queues its report when it is accepted,
+  // with ring 0 for channel reads and exports as msv_dma gives it.
+  msv_buserr_t buserr_q[$];
+  logic [1:0] err_resp = 2'b10;
+
+  function automatic void report_buserr(input longint unsigned addr, input logic [1:0] source,
+                                        input int ring);
+    msv_buserr_t e;
+    e.addr   = addr;
+    e.source = source;
+    e.ring   = RING_W'(ring);
+    e.resp   = err_resp;
+    buserr_q.push_back(e);
+  endfunction
+
+  always @(posedge clk) begin
+    dma_cmd_buserr_valid <= 1'b0;
+    if (buserr_q.size() != 0) begin
+      dma_cmd_buserr <= buserr_q[0];
+      dma_cmd_buserr_valid <= 1'b1;
+      void'(buserr_q.pop_front());
+    end
+  end
+
   // Time source, advances by one unless a step is requested
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -224,6 +253,7 @@ module tb_cmd;
       p.due = cyc + longint'(desc_latency);
       p.rsp.ring = cmd_dma_desc_req.ring;
       p.rsp.bus_error = is_err(cmd_dma_desc_req.addr);
+      if (p.rsp.bus_error) report_buserr(cmd_dma_desc_req.addr, 2'd0, int'(cmd_dma_desc_req.ring));
       p.rsp.desc = raw;
       desc_q.push_back(p);
     end
@@ -252,6 +282,7 @@ module tb_cmd;
       p.due = cyc + longint'(pf_latency);
       p.rsp.slot = cmd_dma_pf_req.slot;
       p.rsp.bus_error = is_err(cmd_dma_pf_req.in_addr);
+      if (p.rsp.bus_error) report_buserr(cmd_dma_pf_req.in_addr, 2'd1, 0);
       p.rsp.cancelled = 1'b0;
       pf_q.push_back(p);
       pf_log.push_back(cmd_dma_pf_req);
@@ -287,6 +318,17 @@ module tb_cmd;
   msv_exp_abort_t abort_log[$];
   longint unsigned abort_log_tb[$];
 
+  // msv_dma answers an export 3 cycles after the B handshake of its last burst: the done flop
+  // in msv_dma_wr, then the in-flight count and the response flop in msv_dma_wsched. A burst
+  // that falls due here ends its B handshake in the cycle before this edge, and its response
+  // is driven 2 edges later so that it is valid in the third cycle after the handshake.
+  localparam int EXP_RSP_DELAY = 3;
+  msv_exp_rsp_t exp_b_q[$];
+  longint unsigned exp_b_cyc[$];
+  longint unsigned exp_b_tb[$];
+  // Exports fall due no earlier than this timebase when it is not zero
+  longint unsigned exp_due_tb = 0;
+
   always @(posedge clk) begin
     dma_cmd_exp_rsp_valid <= 1'b0;
     dma_cmd_exp_req_ready <= rst_n && ($urandom_range(3) != 0);
@@ -298,6 +340,7 @@ module tb_cmd;
       p.rsp.slot = cmd_dma_exp_req.slot;
       p.rsp.kind = cmd_dma_exp_req.kind;
       p.rsp.bus_error = is_err(cmd_dma_exp_req.addr);
+      if (p.rsp.bus_error) report_buserr(cmd_dma_exp_req.addr, 2'd2, 0);
       p.rsp.overrun = 1'b0;
       exp_q.push_back(p);
       exp_log.push_back(cmd_dma_exp_req);
@@ -315,12 +358,18 @@ module tb_cmd;
       end
     end
     foreach (exp_q[i]) begin
-      if (!exp_q[i].held && exp_q[i].due <= cyc) begin
-        dma_cmd_exp_rsp <= exp_q[i].rsp;
-        dma_cmd_exp_rsp_valid <= 1'b1;
+      if (!exp_q[i].held && exp_q[i].due <= cyc && timebase >= exp_due_tb) begin
+        exp_b_q.push_back(exp_q[i].rsp);
+        exp_b_cyc.push_back(cyc);
+        exp_b_tb.push_back(timebase);
         exp_q.delete(i);
         break;
       end
+    end
+    if (exp_b_q.size() != 0 && exp_b_cyc[0] + longint'(EXP_RSP_DELAY - 1) <= cyc) begin
+      dma_cmd_exp_rsp <= exp_b_q.pop_front();
+      dma_cmd_exp_rsp_valid <= 1'b1;
+      void'(exp_b_cyc.pop_front());
     end
   end
 
@@ -343,6 +392,7 @@ module tb_cmd;
       p.due = cyc + longint'(rec_latency);
       p.rsp.ring = cmd_dma_rec_req.ring;
       p.rsp.bus_error = is_err(cmd_dma_rec_req.addr);
+      if (p.rsp.bus_error) report_buserr(cmd_dma_rec_req.addr, 2'd3, int'(cmd_dma_rec_req.ring));
       rec_q.push_back(p);
       rec_log.push_back(cmd_dma_rec_req);
       if (!p.rsp.bus_error) begin

@@ -80,6 +80,10 @@
     desc_q.delete();
     pf_q.delete();
     exp_q.delete();
+    exp_b_q.delete();
+    exp_b_cyc.delete();
+    exp_b_tb.delete();
+    exp_due_tb = 0;
     rec_q.delete();
     rec_log.delete();
     rec_rsp_count = 0;
@@ -93,6 +97,8 @@
     exp_rsp_tb.delete();
     exp_rsp_log.delete();
     err_addr.delete();
+    buserr_q.delete();
+    err_resp = 2'b10;
     mem.delete();
     plan_gram.delete();
     plan_hh.delete();
@@ -271,7 +277,12 @@
     expect_ran(rec, d, 0, r, "basic");
     check(rec.phase == 1'b1, "basic: phase 1");
     check(rec.flags == 0, $sformatf("basic: flags %h", rec.flags));
-    check(rec.wb_time == exp_rsp_tb[$], "basic: wb_time at the last export response");
+    check(exp_b_tb.size() == 3 && exp_rsp_tb.size() == 3, "basic: three export responses");
+    check(rec.wb_time == exp_b_tb[$],
+          $sformatf("basic: wb_time %0d expected %0d, the last export B handshake", rec.wb_time,
+                    exp_b_tb[$]));
+    check(exp_rsp_tb[$] == exp_b_tb[$] + longint'(EXP_RSP_DELAY),
+          "basic: export response 3 cycles after the B handshake");
     check(start_log.size() == 1 && start_log[0].tb == r, "basic: start pulse at the release");
     check(start_log[0].job.m == M_W'(64) && start_log[0].job.k == K_W'(16)
           && start_log[0].job.t == K_W'(16) && start_log[0].job.iters == 10
@@ -454,6 +465,8 @@
     check(rec.flags == 4'b0010, $sformatf("export bus error: flags %b", rec.flags));
     rd(R_BUSERR_INFO, v);
     check(v[1:0] == 2'd2, "export bus error: source 2");
+    rd(R_BUSERR_ADDR_LO, v);
+    check(v == d.sv_addr[31:0], "export bus error: BUSERR_ADDR");
     exp_hold = 1;
     e = default_job(51, timebase + 3000);
     e.out_mask = 4'b1000;
@@ -971,6 +984,104 @@
     wr(R_ADMIT_WINDOW, 8192);
   endtask
 
+  // Reports driven straight onto the bus error port, in bursts of back-to-back pulses
+  task automatic test_buserr_port();
+    logic [31:0] v;
+    msv_buserr_t e;
+    rd(R_BUSERR_INFO, v);
+    check(v == 0, $sformatf("bus error port: BUSERR_INFO %h after reset", v));
+    for (int i = 0; i < 12; i++) begin
+      int unsigned n;
+      n = $urandom_range(3, 1);
+      for (int j = 0; j < n; j++) begin
+        e.addr = {$urandom, $urandom} & ~64'h1f;
+        e.source = 2'($urandom);
+        e.ring = RING_W'($urandom);
+        e.resp = 2'($urandom_range(3, 1));
+        buserr_q.push_back(e);
+      end
+      wait_cycles(6);
+      rd(R_BUSERR_ADDR_LO, v);
+      check(v == e.addr[31:0], $sformatf("bus error port %0d: BUSERR_ADDR_LO %h", i, v));
+      rd(R_BUSERR_ADDR_HI, v);
+      check(v == e.addr[63:32], $sformatf("bus error port %0d: BUSERR_ADDR_HI %h", i, v));
+      rd(R_BUSERR_INFO, v);
+      check(v == {1'b1, 25'd0, e.resp, e.ring, e.source}, $sformatf(
+            "bus error port %0d: BUSERR_INFO %h after %0d reports", i, v, n));
+    end
+  endtask
+
+  // A deadline that ends exactly at the B handshake of the U export is met, one cycle less is not
+  task automatic test_wb_deadline();
+    job_desc_t d;
+    msv_record_t rec;
+    longint unsigned r;
+    ring_setup(0);
+    for (int late = 0; late < 2; late++) begin
+      string name;
+      name = late ? "wb deadline missed" : "wb deadline met";
+      r = timebase + 3000;
+      d = default_job(360 + late, r);
+      d.out_mask = 4'b0100;
+      d.deadline = 32'(total_lat(d)) + 300 - 32'(late);
+      exp_due_tb = r + total_lat(d) + 300;
+      post(0, d);
+      take_record(rec, 20000);
+      expect_ran(rec, d, 0, r, name);
+      check(rec.wb_time == exp_due_tb,
+            $sformatf("%s: wb_time %0d expected %0d", name, rec.wb_time, exp_due_tb));
+      check(rec.flags == (late ? 4'(1 << FLAG_DEADLINE_MISS) : 4'd0),
+            $sformatf("%s: flags %b", name, rec.flags));
+    end
+    exp_due_tb = 0;
+  endtask
+
+  // Four heads known together, each admissible after the ones with earlier releases. The
+  // candidate on ring 3 must not be rejected for the higher-priority heads behind it.
+  task automatic test_whatif_rings(input longint unsigned gap1, input longint unsigned gap2,
+                                   input longint unsigned gap0, input int unsigned iters2);
+    job_desc_t d[4];
+    int ring_of[4];
+    longint unsigned offset[4];
+    msv_record_t rec;
+    logic [31:0] count;
+    logic [31:0] v;
+    for (int i = 0; i < RINGS; i++) ring_setup(i);
+    rd(R_SLOT_COUNT, count);
+    offset[0] = 1024 + 32 + 2000;
+    offset[1] = offset[0] + gap1;
+    offset[2] = offset[0] + gap2;
+    offset[3] = offset[0] + gap0;
+    ring_of = '{3, 1, 2, 0};
+    foreach (d[i]) begin
+      d[i] = default_job(370 + i, offset[i]);
+      d[i].slot_rel = 1;
+      d[i].slot_id = 8'(count + 1);
+      d[i].k = 4;
+      d[i].t = 4;
+    end
+    d[0].m = 128;
+    d[0].iters = 3;
+    d[1].m = 94;
+    d[1].iters = 10;
+    d[2].m = 107;
+    d[2].k = 1;
+    d[2].t = 1;
+    d[2].iters = iters2;
+    d[3].m = 125;
+    d[3].iters = 21;
+
+    // Heads become known together at the strobe
+    foreach (d[i]) post(ring_of[i], d[i]);
+    wait_cycles(100);
+    strobe(count);
+    rd(R_SLOT_TIME_LO, v);
+    foreach (d[i]) begin
+      take_record(rec, 60000);
+      expect_ran(rec, d[i], ring_of[i], {32'd0, v} + offset[i], $sformatf("what-if rings %0d", i));
+    end
+  endtask
+
   task automatic run_one(input string name);
     $display("tb_cmd: %s", name);
     reset_dut();
@@ -1009,6 +1120,8 @@
     test_cring_full();
     run_one("record error");
     test_record_error();
+    run_one("bus error port");
+    test_buserr_port();
     run_one("strobe and jump");
     test_strobe_jump();
     run_one("reset in traffic");
@@ -1017,6 +1130,10 @@
     test_equal_release();
     run_one("head after response");
     test_head_after_response();
+    run_one("wb deadline");
+    test_wb_deadline();
+    run_one("what-if rings");
+    test_whatif_rings(2296, 6419, 8536, 10);
     run_one("random stream");
     test_random_stream(24);
     run_one("random rings");

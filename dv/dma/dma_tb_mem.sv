@@ -48,8 +48,17 @@ module dma_tb_mem
 
   typedef struct {
     longint unsigned due;
+    addr_t addr;
     logic [1:0] resp;
   } bresp_t;
+
+  // One failing burst, in the order its first error reached the master
+  typedef struct {
+    bit write;
+    int unsigned id;
+    addr_t addr;
+    logic [1:0] resp;
+  } fail_t;
 
   // Knobs, set by the testbench
   int unsigned ready_pct = 100;
@@ -58,6 +67,7 @@ module dma_tb_mem
   int unsigned lat_max = 8;
   addr_t err_lo[$];
   addr_t err_hi[$];
+  logic [1:0] err_resp = 2'b10;
 
   // Contents and observations
   logic [7:0] mem[addr_t];
@@ -71,6 +81,7 @@ module dma_tb_mem
   int unsigned w_beats_empty = 0;
   int unsigned crossings = 0;
   burst_t ar_log[$];
+  fail_t fail_log[$];
 
   longint unsigned cycle = 0;
   burst_t rq[2][$];
@@ -81,6 +92,7 @@ module dma_tb_mem
   bit r_busy = 0;
   int unsigned w_beat = 0;
   bit w_err = 0;
+  bit r_failed = 0;
 
   function automatic bit in_error(addr_t a);
     foreach (err_lo[i]) if (a >= err_lo[i] && a < err_hi[i]) return 1;
@@ -126,6 +138,7 @@ module dma_tb_mem
       bq.delete();
       r_busy = 0;
       r_beat = 0;
+      r_failed = 0;
       w_beat = 0;
       w_err = 0;
       reads_open = 0;
@@ -153,7 +166,17 @@ module dma_tb_mem
 
       // Read data, interleaving the two IDs at burst boundaries and between beats
       if (axi_rvalid && axi_rready) begin
+        if (axi_rresp != 2'b00 && !r_failed) begin
+          fail_t f;
+          f.write = 0;
+          f.id = r_id;
+          f.addr = rq[r_id][0].addr;
+          f.resp = axi_rresp;
+          fail_log.push_back(f);
+          r_failed = 1;
+        end
         if (axi_rlast) begin
+          r_failed = 0;
           void'(rq[r_id].pop_front());
           reads_open--;
           r_busy = 0;
@@ -189,7 +212,7 @@ module dma_tb_mem
             axi_rvalid <= 1;
             axi_rid <= AXI_ID_W'(pick);
             axi_rdata <= data;
-            axi_rresp <= err ? 2'b10 : 2'b00;
+            axi_rresp <= err ? err_resp : 2'b00;
             axi_rlast <= (r_beat + 1 == b.beats);
           end
         end
@@ -228,7 +251,8 @@ module dma_tb_mem
         if (w_beat + 1 == b.beats) begin
           bresp_t r;
           r.due  = cycle + latency();
-          r.resp = w_err ? 2'b10 : 2'b00;
+          r.addr = b.addr;
+          r.resp = w_err ? err_resp : 2'b00;
           bq.push_back(r);
           void'(awq.pop_front());
           w_beat = 0;
@@ -240,7 +264,17 @@ module dma_tb_mem
       axi_wready <= (awq.size() != 0) && chance(ready_pct);
 
       // Write response
-      if (axi_bvalid && axi_bready) void'(bq.pop_front());
+      if (axi_bvalid && axi_bready) begin
+        if (axi_bresp != 2'b00) begin
+          fail_t f;
+          f.write = 1;
+          f.id = 0;
+          f.addr = bq[0].addr;
+          f.resp = axi_bresp;
+          fail_log.push_back(f);
+        end
+        void'(bq.pop_front());
+      end
       if (!axi_bvalid || axi_bready) begin
         axi_bvalid <= 0;
         if (bq.size() != 0 && bq[0].due <= cycle && chance(valid_pct)) begin

@@ -89,6 +89,8 @@ module tb_dma;
   logic xwr_bank;
   logic [15:0] xwr_addr;
   logic [63:0] xwr_data;
+  logic buserr_valid;
+  msv_buserr_t buserr;
 
   msv_dma u_dma (
       .clk                    (clk),
@@ -164,7 +166,9 @@ module tb_dma;
       .dma_xbuf_rd_beat       (xbuf_rd_beat),
       .xgram_dma_rd_data      (xgram_rd_data),
       .xsv_dma_rd_data        (xsv_rd_data),
-      .xu_dma_rd_data         (xu_rd_data)
+      .xu_dma_rd_data         (xu_rd_data),
+      .dma_cmd_buserr_valid   (buserr_valid),
+      .dma_cmd_buserr         (buserr)
   );
 
   // Export buffers connected as in msv_top

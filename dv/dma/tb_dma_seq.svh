@@ -21,6 +21,8 @@ task automatic reset_dut(int unsigned cycles);
   pf_rsps.delete();
   exp_rsps.delete();
   rec_rsps.delete();
+  buserr_rpts.delete();
+  u_mem.fail_log.delete();
 endtask
 
 // Descriptors, one of them on an error range
@@ -38,6 +40,7 @@ task automatic test_desc();
   end
   u_mem.err_lo.push_back(addrs[5] + 32);
   u_mem.err_hi.push_back(addrs[5] + 33);
+  pick_err_resp();
   desc_rsps.delete();
   for (int unsigned i = 0; i < n; i++) send_desc(i % 4, addrs[i]);
   for (int unsigned w = 0; w < 20000 && desc_rsps.size() < n; w++) @(negedge clk);
@@ -50,6 +53,7 @@ task automatic test_desc();
           "descriptor %0d bus error %0d", i, desc_rsps[i].bus_error));
     if (i != 5) check(desc_rsps[i].desc == want, $sformatf("descriptor %0d contents", i));
   end
+  check_buserr("descriptors", 2'd0, 1, addrs[5]);
   u_mem.err_lo.delete();
   u_mem.err_hi.delete();
 endtask
@@ -62,8 +66,10 @@ task automatic test_prefetch(int unsigned count, bit inject_error);
   int unsigned ar_before;
   int unsigned granule;
   int unsigned err_slot;
+  addr_t err_addr;
   free_rows();
   pf_rsps.delete();
+  pick_err_resp();
   ar_before = u_mem.ar_count[1];
   bursts = 0;
   granule = $urandom_range(GRANULES - 1);
@@ -80,8 +86,9 @@ task automatic test_prefetch(int unsigned count, bit inject_error);
     own_rows(j, a, stride, m, k, granule);
     bursts += row_bursts(a, stride, m, k);
     if (inject_error && j == err_slot) begin
-      u_mem.err_lo.push_back(a + stride * (m - 1));
-      u_mem.err_hi.push_back(a + stride * (m - 1) + 1);
+      err_addr = a + stride * (m - 1);
+      u_mem.err_lo.push_back(err_addr);
+      u_mem.err_hi.push_back(err_addr + 1);
     end
     slots.push_back(j);
     ms.push_back(m);
@@ -98,6 +105,12 @@ task automatic test_prefetch(int unsigned count, bit inject_error);
   end
   check(u_mem.ar_count[1] - ar_before == bursts, $sformatf(
         "prefetch: %0d read bursts, want %0d", u_mem.ar_count[1] - ar_before, bursts));
+  if (inject_error) begin
+    check_buserr("prefetch", 2'd1, 0, err_addr);
+  end else begin
+    check(buserr_rpts.size() == 0, $sformatf(
+          "prefetch: %0d bus error reports, want 0", buserr_rpts.size()));
+  end
   u_mem.err_lo.delete();
   u_mem.err_hi.delete();
 endtask
@@ -247,6 +260,7 @@ task automatic test_exports(int unsigned rounds, bit inject_error);
     int unsigned err_kind;
     clear_written();
     exp_rsps.delete();
+    pick_err_resp();
     bank = 1'($urandom_range(1));
     err_kind = $urandom_range(2);
     fill_xbuf(0, bank, GRAM_WORDS);
@@ -276,6 +290,12 @@ task automatic test_exports(int unsigned rounds, bit inject_error);
       check(!exp_rsps[i].overrun, $sformatf("export %0d no overrun", kind));
       check(exp_rsps[i].bus_error == (inject_error && kind == err_kind), $sformatf(
             "export kind %0d bus error %0d", kind, exp_rsps[i].bus_error));
+    end
+    if (inject_error) begin
+      check_buserr($sformatf("export kind %0d", err_kind), 2'd2, 0, '1);
+    end else begin
+      check(buserr_rpts.size() == 0, $sformatf(
+            "exports: %0d bus error reports, want 0", buserr_rpts.size()));
     end
     check_written($sformatf(
                   "exports round %0d (K %0d M %0d T %0d int16 %0d sigma %0d v %0d)",
@@ -464,12 +484,14 @@ task automatic test_records();
   end
   u_mem.err_lo.push_back(addrs[2] + 40);
   u_mem.err_hi.push_back(addrs[2] + 41);
+  pick_err_resp();
   for (int unsigned i = 0; i < 4; i++) send_rec(i, addrs[i], recs[i]);
   wait_count(RSP_REC, 4, "records");
   foreach (rec_rsps[i]) begin
     check(rec_rsps[i].ring == RING_W'(i), $sformatf("record %0d ring", i));
     check(rec_rsps[i].bus_error == (i == 2), $sformatf("record %0d bus error", i));
   end
+  check_buserr("records", 2'd3, 2, addrs[2]);
   check_written("records", 1);
   u_mem.err_lo.delete();
   u_mem.err_hi.delete();
@@ -492,6 +514,7 @@ task automatic test_mixed();
   pf_rsps.delete();
   exp_rsps.delete();
   rec_rsps.delete();
+  buserr_rpts.delete();
   mem_config(60, 70, 2, 40);
   bank = 1'($urandom_range(1));
   fill_xbuf(0, bank, GRAM_WORDS);
@@ -545,6 +568,8 @@ task automatic test_mixed();
           "mixed record response %0d", i));
   end
   check_written("mixed exports and records", 1);
+  check(buserr_rpts.size() == 0, $sformatf(
+        "mixed: %0d bus error reports, want 0", buserr_rpts.size()));
   mem_config(100, 100, 2, 8);
 endtask
 

@@ -12,6 +12,7 @@ msv_desc_rsp_t desc_rsps[$];
 msv_pf_rsp_t pf_rsps[$];
 msv_exp_rsp_t exp_rsps[$];
 msv_rec_rsp_t rec_rsps[$];
+msv_buserr_t buserr_rpts[$];
 
 // Channel buffer model and the rows each prefetch may write
 logic [AXI_DATA_W-1:0] chbuf[CHBUF_ROWS][ROW_BEATS_MAX];
@@ -57,6 +58,7 @@ always @(posedge clk) begin
     if (pf_rsp_valid) pf_rsps.push_back(pf_rsp);
     if (exp_rsp_valid) exp_rsps.push_back(exp_rsp);
     if (rec_rsp_valid) rec_rsps.push_back(rec_rsp);
+    if (buserr_valid) buserr_rpts.push_back(buserr);
     if (chbuf_wr_valid) begin
       int owner;
       logic [AXI_DATA_W-1:0] want;
@@ -192,6 +194,49 @@ task automatic wait_count(rsp_e which, int unsigned want, string what);
   repeat (20) @(negedge clk);
   check(rsp_count(which) == want, $sformatf("%s: %0d of %0d responses", what, rsp_count(which), want
         ));
+endtask
+
+// Bus error reports against the bursts that the memory failed. A test injects one error, so
+// exactly one failing burst is expected, at want_addr unless want_addr is all ones.
+task automatic check_buserr(string what, logic [1:0] source, int unsigned ring, addr_t want_addr);
+  repeat (10) @(negedge clk);
+  check(u_mem.fail_log.size() == 1, $sformatf(
+        "%s: %0d failing bursts, want 1", what, u_mem.fail_log.size()));
+  check(buserr_rpts.size() == u_mem.fail_log.size(), $sformatf(
+        "%s: %0d bus error reports for %0d failing bursts",
+        what,
+        buserr_rpts.size(),
+        u_mem.fail_log.size()
+        ));
+  if (u_mem.fail_log.size() != 0 && want_addr != '1) begin
+    check(u_mem.fail_log[0].addr == want_addr, $sformatf(
+          "%s: failing burst at %h, want %h", what, u_mem.fail_log[0].addr, want_addr));
+  end
+  foreach (buserr_rpts[i]) begin
+    if (i < u_mem.fail_log.size()) begin
+      check(
+          buserr_rpts[i].addr == ADDR_W'(u_mem.fail_log[i].addr), $sformatf(
+          "%s: bus error address %h, burst at %h", what, buserr_rpts[i].addr, u_mem.fail_log[i].addr
+          ));
+      check(
+          buserr_rpts[i].resp == u_mem.fail_log[i].resp, $sformatf(
+          "%s: bus error response %0d, want %0d", what, buserr_rpts[i].resp, u_mem.fail_log[i].resp
+          ));
+      check(buserr_rpts[i].source == source, $sformatf(
+            "%s: bus error source %0d, want %0d", what, buserr_rpts[i].source, source));
+      check(buserr_rpts[i].ring == RING_W'(ring), $sformatf(
+            "%s: bus error ring %0d, want %0d", what, buserr_rpts[i].ring, ring));
+    end
+  end
+  buserr_rpts.delete();
+  u_mem.fail_log.delete();
+endtask
+
+// Error response of the next injected error, SLVERR or DECERR
+task automatic pick_err_resp();
+  u_mem.err_resp = $urandom_range(1) ? 2'b11 : 2'b10;
+  buserr_rpts.delete();
+  u_mem.fail_log.delete();
 endtask
 
 // Fill one export buffer bank with random words, one a cycle

@@ -32,7 +32,7 @@ module msv_cmd_fetch_formal
   msv_ring_stat_t [RINGS-1:0] fetch_ring_stat;
   logic fetch_idle;
   logic fetch_halt_event;
-  msv_buserr_t fetch_buserr;
+  logic fetch_buserr_valid;
 
   always_ff @(posedge clk) init_q <= 1'b0;
   assign rst_n = !init_q;
@@ -60,7 +60,7 @@ module msv_cmd_fetch_formal
       .fetch_ring_stat       (fetch_ring_stat),
       .fetch_idle            (fetch_idle),
       .fetch_halt_event      (fetch_halt_event),
-      .fetch_buserr          (fetch_buserr)
+      .fetch_buserr_valid    (fetch_buserr_valid)
   );
 
   // Descriptor responses in request order

@@ -56,9 +56,6 @@ module msv_cmd_jobs_formal
   logic jobs_cnt_conflict_inc;
   logic [NDEFL_W-1:0] jobs_cnt_defl_add;
   logic [7:0] jobs_cnt_trunc_add;
-  msv_buserr_t jobs_buserr_input;
-  msv_buserr_t jobs_buserr_export;
-  msv_buserr_t jobs_buserr_record;
 
   always_ff @(posedge clk) init_q <= 1'b0;
   assign rst_n = !init_q;
@@ -107,10 +104,7 @@ module msv_cmd_jobs_formal
       .jobs_cnt_deadline_inc  (jobs_cnt_deadline_inc),
       .jobs_cnt_conflict_inc  (jobs_cnt_conflict_inc),
       .jobs_cnt_defl_add      (jobs_cnt_defl_add),
-      .jobs_cnt_trunc_add     (jobs_cnt_trunc_add),
-      .jobs_buserr_input      (jobs_buserr_input),
-      .jobs_buserr_export     (jobs_buserr_export),
-      .jobs_buserr_record     (jobs_buserr_record)
+      .jobs_cnt_trunc_add     (jobs_cnt_trunc_add)
   );
 
   // msv_dma side: responses only to accepted requests

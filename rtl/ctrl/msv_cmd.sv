@@ -39,6 +39,8 @@ module msv_cmd
     input  logic                         dma_cmd_rec_req_ready,
     input  msv_rec_rsp_t                 dma_cmd_rec_rsp,
     input  logic                         dma_cmd_rec_rsp_valid,
+    input  logic                         dma_cmd_buserr_valid,
+    input  msv_buserr_t                  dma_cmd_buserr,
     output logic                         cmd_gram_start,
     output msv_job_t                     cmd_gram_job,
     input  logic                         gram_hh_start,
@@ -67,7 +69,7 @@ module msv_cmd
   msv_ring_stat_t [RINGS-1:0] fetch_ring_stat;
   logic fetch_idle;
   logic fetch_halt_event;
-  msv_buserr_t fetch_buserr;
+  logic fetch_buserr_valid;
 
   logic admit_fetch_take;
   logic [RING_W-1:0] admit_fetch_take_ring;
@@ -83,11 +85,8 @@ module msv_cmd
   logic jobs_cnt_conflict_inc;
   logic [NDEFL_W-1:0] jobs_cnt_defl_add;
   logic [7:0] jobs_cnt_trunc_add;
-  msv_buserr_t jobs_buserr_input;
-  msv_buserr_t jobs_buserr_export;
-  msv_buserr_t jobs_buserr_record;
 
-  msv_buserr_t buserr;
+  logic buserr_seen_q;
   msv_buserr_t buserr_q;
 
   msv_cmd_time u_time (
@@ -128,7 +127,7 @@ module msv_cmd
       .fetch_ring_stat       (fetch_ring_stat),
       .fetch_idle            (fetch_idle),
       .fetch_halt_event      (fetch_halt_event),
-      .fetch_buserr          (fetch_buserr)
+      .fetch_buserr_valid    (fetch_buserr_valid)
   );
 
   msv_cmd_admit u_admit (
@@ -191,25 +190,17 @@ module msv_cmd
       .jobs_cnt_deadline_inc  (jobs_cnt_deadline_inc),
       .jobs_cnt_conflict_inc  (jobs_cnt_conflict_inc),
       .jobs_cnt_defl_add      (jobs_cnt_defl_add),
-      .jobs_cnt_trunc_add     (jobs_cnt_trunc_add),
-      .jobs_buserr_input      (jobs_buserr_input),
-      .jobs_buserr_export     (jobs_buserr_export),
-      .jobs_buserr_record     (jobs_buserr_record)
+      .jobs_cnt_trunc_add     (jobs_cnt_trunc_add)
   );
 
-  // Bus error capture, one source a cycle in a fixed order
-  always_comb begin
-    buserr = jobs_buserr_record;
-    if (jobs_buserr_export.valid) buserr = jobs_buserr_export;
-    if (jobs_buserr_input.valid) buserr = jobs_buserr_input;
-    if (fetch_buserr.valid) buserr = fetch_buserr;
-  end
-
+  // Bus error capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buserr_q <= '0;
-    end else if (buserr.valid) begin
-      buserr_q <= buserr;
+      buserr_seen_q <= 1'b0;
+      buserr_q      <= '0;
+    end else if (dma_cmd_buserr_valid) begin
+      buserr_seen_q <= 1'b1;
+      buserr_q      <= dma_cmd_buserr;
     end
   end
 
@@ -223,14 +214,14 @@ module msv_cmd
     cmd_regs_stat.slot_time = time_slot_time;
     cmd_regs_stat.tbjump_old = time_jump_old;
     cmd_regs_stat.tbjump_new = time_jump_new;
-    cmd_regs_stat.buserr_seen = buserr_q.valid;
-    cmd_regs_stat.buserr_source = buserr_q.source;
+    cmd_regs_stat.buserr_seen = buserr_seen_q;
+    cmd_regs_stat.buserr_source = msv_buserr_src_e'(buserr_q.source);
     cmd_regs_stat.buserr_ring = buserr_q.ring;
-    cmd_regs_stat.buserr_resp = buserr_q.valid ? AXI_RESP_SLVERR : 2'b00;
+    cmd_regs_stat.buserr_resp = buserr_q.resp;
     cmd_regs_stat.buserr_addr = buserr_q.addr;
     cmd_regs_stat.irq_set = jobs_irq_set;
     cmd_regs_stat.irq_set[IRQ_RING_HALT] = fetch_halt_event;
-    cmd_regs_stat.irq_set[IRQ_BUS_ERROR] = jobs_irq_set[IRQ_BUS_ERROR] || fetch_buserr.valid;
+    cmd_regs_stat.irq_set[IRQ_BUS_ERROR] = jobs_irq_set[IRQ_BUS_ERROR] || fetch_buserr_valid;
     cmd_regs_stat.irq_set[IRQ_TIMEBASE_JUMP] = time_jump;
     cmd_regs_stat.cnt_jobs_inc = jobs_cnt_jobs_inc;
     cmd_regs_stat.cnt_deadline_inc = jobs_cnt_deadline_inc;

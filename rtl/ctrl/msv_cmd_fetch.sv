@@ -30,7 +30,7 @@ module msv_cmd_fetch
     output msv_ring_stat_t [  RINGS-1:0] fetch_ring_stat,
     output logic                         fetch_idle,
     output logic                         fetch_halt_event,
-    output msv_buserr_t                  fetch_buserr
+    output logic                         fetch_buserr_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -135,13 +135,7 @@ module msv_cmd_fetch
 
   assign fetch_halt_event = rsp_fail;
 
-  always_comb begin
-    fetch_buserr = '0;
-    fetch_buserr.valid = dma_cmd_desc_rsp_valid && dma_cmd_desc_rsp.bus_error;
-    fetch_buserr.source = BUSERR_DESC;
-    fetch_buserr.ring = rsp_ring;
-    fetch_buserr.addr = regs_cmd_cfg.ring[rsp_ring].dring_base + CYCLE_W'({dring_head_q[rsp_ring], 6'd0});
-  end
+  assign fetch_buserr_valid = dma_cmd_desc_rsp_valid && dma_cmd_desc_rsp.bus_error;
 
   // Job slots taken, from fetch to the record response
   always_ff @(posedge clk or negedge rst_n) begin

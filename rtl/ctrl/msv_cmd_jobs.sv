@@ -57,10 +57,7 @@ module msv_cmd_jobs
     output logic                         jobs_cnt_deadline_inc,
     output logic                         jobs_cnt_conflict_inc,
     output logic           [NDEFL_W-1:0] jobs_cnt_defl_add,
-    output logic           [        7:0] jobs_cnt_trunc_add,
-    output msv_buserr_t                  jobs_buserr_input,
-    output msv_buserr_t                  jobs_buserr_export,
-    output msv_buserr_t                  jobs_buserr_record
+    output logic           [        7:0] jobs_cnt_trunc_add
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -68,6 +65,10 @@ module msv_cmd_jobs
   localparam int unsigned KINDS = 3;
   localparam int unsigned TRACKERS = 2 * KINDS;
   localparam int unsigned TRACKER_W = $clog2(TRACKERS);
+  // An export response reaches us 3 cycles after the B handshake of its last burst (the done
+  // flop in msv_dma_wr, then the in-flight count and the response flop in msv_dma_wsched).
+  // wb_time takes the timebase from that many cycles back, which stays exact across a jump.
+  localparam int unsigned EXP_RSP_DELAY = 3;
 
   typedef enum logic [1:0] {
     REC_IDLE,
@@ -104,6 +105,7 @@ module msv_cmd_jobs
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] start_time_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] finish_time_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_time_q;
+  logic [EXP_RSP_DELAY-1:0][CYCLE_W-1:0] timebase_history_q;
   logic [JOB_SLOTS-1:0][K_W-1:0] rank_q;
   logic [JOB_SLOTS-1:0][NDEFL_W-1:0] ndefl_q;
 
@@ -509,36 +511,6 @@ module msv_cmd_jobs
     if (rec_done && dma_cmd_rec_rsp.bus_error) jobs_irq_set[IRQ_BUS_ERROR] = 1'b1;
   end
 
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    entry_t pe;
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
-    entry_t ee;
-    /* verilator lint_on UNUSEDSIGNAL */
-    pe = entry_q[dma_cmd_pf_rsp.slot];
-    ee = entry_q[dma_cmd_exp_rsp.slot];
-    jobs_buserr_input = '0;
-    jobs_buserr_input.valid = dma_cmd_pf_rsp_valid && dma_cmd_pf_rsp.bus_error;
-    jobs_buserr_input.source = BUSERR_CHANNEL;
-    jobs_buserr_input.ring = pe.ring;
-    jobs_buserr_input.addr = pe.desc.in_addr;
-    jobs_buserr_export = '0;
-    jobs_buserr_export.valid = dma_cmd_exp_rsp_valid && dma_cmd_exp_rsp.bus_error;
-    jobs_buserr_export.source = BUSERR_EXPORT;
-    jobs_buserr_export.ring = ee.ring;
-    unique case (dma_cmd_exp_rsp.kind)
-      EXPORT_GRAM: jobs_buserr_export.addr = ee.desc.gram_addr;
-      EXPORT_SV: jobs_buserr_export.addr = ee.desc.sv_addr;
-      default: jobs_buserr_export.addr = ee.desc.u_addr;
-    endcase
-    jobs_buserr_record = '0;
-    jobs_buserr_record.valid = rec_done && dma_cmd_rec_rsp.bus_error;
-    jobs_buserr_record.source = BUSERR_RECORD;
-    jobs_buserr_record.ring = rec_req_q.ring;
-    jobs_buserr_record.addr = rec_req_q.addr;
-  end
-
   // Pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -640,6 +612,11 @@ module msv_cmd_jobs
     end
   end
 
+  // Timebase of the last cycles
+  always_ff @(posedge clk) begin
+    timebase_history_q <= {timebase_history_q[EXP_RSP_DELAY-2:0], timebase};
+  end
+
   // Entry data
   always_ff @(posedge clk) begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
@@ -674,7 +651,9 @@ module msv_cmd_jobs
           ndefl_q[s] <= ub_cmd_job.ndefl;
           if (exp_need_q[s] == '0) wb_time_q[s] <= timebase;
         end
-        if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot)) wb_time_q[s] <= timebase;
+        if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot)) begin
+          wb_time_q[s] <= timebase_history_q[EXP_RSP_DELAY-1];
+        end
       end
     end
   end

@@ -25,8 +25,6 @@ package msv_ctrl_pkg;
     BUSERR_RECORD = 2'd3
   } msv_buserr_src_e;
 
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-
   // Ring registers as seen by msv_cmd
   typedef struct packed {
     logic [ADDR_W-1:0] dring_base;
@@ -58,13 +56,6 @@ package msv_ctrl_pkg;
     logic [3:0] error;
     logic phase;
   } msv_ring_stat_t;
-
-  typedef struct packed {
-    logic valid;
-    msv_buserr_src_e source;
-    logic [RING_W-1:0] ring;
-    logic [ADDR_W-1:0] addr;
-  } msv_buserr_t;
 
   typedef struct packed {
     msv_ring_stat_t [RINGS-1:0] ring;

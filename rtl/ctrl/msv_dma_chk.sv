@@ -48,7 +48,10 @@ module msv_dma_chk
     input logic          dma_cmd_rec_req_ready,
 
     input logic dma_xbuf_rd_valid,
-    input logic dma_chbuf_wr_valid
+    input logic dma_chbuf_wr_valid,
+
+    input logic       dma_cmd_buserr_valid,
+    input logic [1:0] dma_cmd_buserr_resp
 );
 
   localparam int unsigned PAGE_BYTES = 4096;
@@ -72,6 +75,18 @@ module msv_dma_chk
     end
   end
   /* verilator lint_on SYNCASYNCNET */
+
+  // Bus error reports
+  a_buserr_not_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_cmd_buserr_valid |-> (dma_cmd_buserr_resp != 2'b00))
+  else $error("%m: bus error report with an OKAY response");
+
+  a_buserr_after_response :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_buserr_valid |-> $past(
+      (axi_rvalid && axi_rready) || (axi_bvalid && axi_bready)
+  ))
+  else $error("%m: bus error report without a read beat or write response before it");
 
   // Response ready outside reset
   a_ready_high :
@@ -274,5 +289,7 @@ bind msv_dma msv_dma_chk u_dma_chk (
     .cmd_dma_rec_req_valid (cmd_dma_rec_req_valid),
     .dma_cmd_rec_req_ready (dma_cmd_rec_req_ready),
     .dma_xbuf_rd_valid     (dma_xbuf_rd_valid),
-    .dma_chbuf_wr_valid    (dma_chbuf_wr_valid)
+    .dma_chbuf_wr_valid    (dma_chbuf_wr_valid),
+    .dma_cmd_buserr_valid  (dma_cmd_buserr_valid),
+    .dma_cmd_buserr_resp   (dma_cmd_buserr.resp)
 );

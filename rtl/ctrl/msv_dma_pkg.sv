@@ -22,6 +22,12 @@ package msv_dma_pkg;
   // Responses
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
+  // Bus error sources, as in BUSERR_INFO
+  localparam logic [1:0] BUSERR_SRC_DESC = 2'd0;
+  localparam logic [1:0] BUSERR_SRC_CHANNEL = 2'd1;
+  localparam logic [1:0] BUSERR_SRC_EXPORT = 2'd2;
+  localparam logic [1:0] BUSERR_SRC_RECORD = 2'd3;
+
   // AXI IDs
   localparam logic [AXI_ID_W-1:0] ID_DESC = AXI_ID_W'(0);
   localparam logic [AXI_ID_W-1:0] ID_CHAN = AXI_ID_W'(1);
@@ -45,6 +51,7 @@ package msv_dma_pkg;
     logic record;
     logic [RING_W-1:0] ring;
     logic [EXP_IDX_W-1:0] entry;
+    logic [ADDR_W-1:0] addr;
   } msv_dma_btrack_t;
 
   // Channel read burst, where its beats land

@@ -45,7 +45,11 @@ module msv_dma_rd
     output logic                   dma_chbuf_wr_valid,
     output logic [CHBUF_ROW_W-1:0] dma_chbuf_wr_row,
     output logic [ ROW_PART_W-1:0] dma_chbuf_wr_part,
-    output logic [ AXI_DATA_W-1:0] dma_chbuf_wr_data
+    output logic [ AXI_DATA_W-1:0] dma_chbuf_wr_data,
+
+    // Bus errors
+    output logic        rd_buserr_valid,
+    output msv_buserr_t rd_buserr
 );
 
   localparam int unsigned INFO_W = $bits(msv_dma_rinfo_t);
@@ -70,13 +74,13 @@ module msv_dma_rd
   logic                               r_last_fire;
 
   // Per-ID bookkeeping
-  logic           [       RING_W-1:0] desc_ring_head;
+  logic           [ADDR_W+RING_W-1:0] desc_head;
   logic                               desc_ring_empty;
   logic                               desc_ring_full;
   /* verilator lint_off UNUSEDSIGNAL */  // levels are not needed, only full and empty
   logic           [ FIFO_COUNT_W-1:0] desc_ring_count;
   msv_dma_rinfo_t                     chan_info_head;
-  logic           [       INFO_W-1:0] chan_info_bits;
+  logic           [ADDR_W+INFO_W-1:0] chan_info_bits;
   logic                               chan_info_empty;
   logic                               chan_info_full;
   logic           [ FIFO_COUNT_W-1:0] chan_info_count;
@@ -168,35 +172,35 @@ module msv_dma_rd
   end
 
   msv_dma_fifo #(
-      .WIDTH(RING_W),
+      .WIDTH(ADDR_W + RING_W),
       .DEPTH(AXI_MAX_READS)
   ) u_desc_ring_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(desc_grant),
-      .push_data (desc_buf.ring),
+      .push_data ({desc_buf.addr, desc_buf.ring}),
       .pop_valid (r_desc && axi_rlast),
-      .head_data (desc_ring_head),
+      .head_data (desc_head),
       .empty     (desc_ring_empty),
       .full      (desc_ring_full),
       .count     (desc_ring_count)
   );
 
   msv_dma_fifo #(
-      .WIDTH(INFO_W),
+      .WIDTH(ADDR_W + INFO_W),
       .DEPTH(AXI_MAX_READS)
   ) u_chan_info_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(rd_pfq_grant),
-      .push_data (pfq_rd_info),
+      .push_data ({pfq_rd_addr, pfq_rd_info}),
       .pop_valid (r_chan && axi_rlast),
       .head_data (chan_info_bits),
       .empty     (chan_info_empty),
       .full      (chan_info_full),
       .count     (chan_info_count)
   );
-  assign chan_info_head = msv_dma_rinfo_t'(chan_info_bits);
+  assign chan_info_head = msv_dma_rinfo_t'(chan_info_bits[INFO_W-1:0]);
 
   // Read data routing by ID
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +234,7 @@ module msv_dma_rd
   always_ff @(posedge clk) begin
     if (r_desc && !axi_rlast) desc_low_data <= axi_rdata;
     if (r_desc && axi_rlast) begin
-      dma_cmd_desc_rsp.ring      <= desc_ring_head;
+      dma_cmd_desc_rsp.ring      <= desc_head[RING_W-1:0];
       dma_cmd_desc_rsp.bus_error <= desc_error || (axi_rresp != RESP_OKAY) || !desc_beat;
       dma_cmd_desc_rsp.desc      <= msv_desc_t'({axi_rdata, desc_low_data});
     end
@@ -260,6 +264,36 @@ module msv_dma_rd
       dma_chbuf_wr_data <= axi_rdata;
       rd_pfq_done_entry <= chan_info_head.entry;
       rd_pfq_done_error <= chan_error || (axi_rresp != RESP_OKAY);
+    end
+  end
+
+  // Bus errors, first failing beat of each burst
+  logic desc_first_error;
+  logic chan_first_error;
+
+  assign desc_first_error = r_desc && (axi_rresp != RESP_OKAY) && !desc_error;
+  assign chan_first_error = r_chan && (axi_rresp != RESP_OKAY) && !chan_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_buserr_valid <= 1'b0;
+    end else begin
+      rd_buserr_valid <= desc_first_error || chan_first_error;
+    end
+  end
+
+  // Channel reads report ring 0 because the prefetch request carries no ring.
+  always_ff @(posedge clk) begin
+    if (desc_first_error) begin
+      rd_buserr.addr   <= desc_head[ADDR_W+RING_W-1:RING_W];
+      rd_buserr.source <= BUSERR_SRC_DESC;
+      rd_buserr.ring   <= desc_head[RING_W-1:0];
+      rd_buserr.resp   <= axi_rresp;
+    end else if (chan_first_error) begin
+      rd_buserr.addr   <= chan_info_bits[ADDR_W+INFO_W-1:INFO_W];
+      rd_buserr.source <= BUSERR_SRC_CHANNEL;
+      rd_buserr.ring   <= '0;
+      rd_buserr.resp   <= axi_rresp;
     end
   end
 

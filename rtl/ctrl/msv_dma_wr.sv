@@ -50,7 +50,11 @@ module msv_dma_wr
     output logic        [   XBEAT_W-1:0] dma_xbuf_rd_beat,
     input  logic        [AXI_DATA_W-1:0] xgram_dma_rd_data,
     input  logic        [AXI_DATA_W-1:0] xsv_dma_rd_data,
-    input  logic        [AXI_DATA_W-1:0] xu_dma_rd_data
+    input  logic        [AXI_DATA_W-1:0] xu_dma_rd_data,
+
+    // Bus errors
+    output logic        wr_buserr_valid,
+    output msv_buserr_t wr_buserr
 );
 
   localparam int unsigned AW_DEPTH = 4;
@@ -220,6 +224,7 @@ module msv_dma_wr
   assign btrack_push.record = wsched_wr_burst.record;
   assign btrack_push.ring = wsched_wr_burst.ring;
   assign btrack_push.entry = wsched_wr_burst.entry;
+  assign btrack_push.addr = wsched_wr_burst.addr;
 
   msv_dma_fifo #(
       .WIDTH(BTRACK_W),
@@ -263,6 +268,24 @@ module msv_dma_wr
       dma_cmd_rec_rsp.bus_error <= axi_bresp != RESP_OKAY;
       wr_wsched_done_entry      <= btrack_head.entry;
       wr_wsched_done_error      <= axi_bresp != RESP_OKAY;
+    end
+  end
+
+  // Bus errors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_buserr_valid <= 1'b0;
+    end else begin
+      wr_buserr_valid <= b_fire && (axi_bresp != RESP_OKAY);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_fire) begin
+      wr_buserr.addr   <= btrack_head.addr;
+      wr_buserr.source <= btrack_head.record ? BUSERR_SRC_RECORD : BUSERR_SRC_EXPORT;
+      wr_buserr.ring   <= btrack_head.ring;
+      wr_buserr.resp   <= axi_bresp;
     end
   end
 
