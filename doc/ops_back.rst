@@ -132,8 +132,10 @@ above it passes node 0 on, so the pass depth follows the job's K rather
 than the build's. The next reflector may not read a column before its
 write-back, and its vector of up to K words is loaded from the reflector
 store during the current pass, which sets the pass period. After the last
-pass, V leaves in column order, K words per column, one a cycle, and the
-(σ, 1/σ) pairs have been written long before.
+pass, V leaves in column order as beats of four rows (rows 4g to 4g + 3 of
+one column), ⌈K/4⌉ beats per column and one beat a cycle. The (σ, 1/σ)
+pairs have been written long before. The last pass writes the first output
+column in cycle out_start, so the first beat is read one cycle later.
 
 .. code-block:: text
 
@@ -141,10 +143,10 @@ pass, V leaves in column order, K words per column, one a cycle, and the
    first     = max(sorted, K + 6)
    period    = max(T, 17 + 2 ceil(log2 K), K + 1)
    out_start = max(first + (K - 1) period, sorted + 17 + T)
-   lat_back(K, T) = out_start + K T + 3
+   lat_back(K, T) = out_start + T ceil(K/4) + 4
 
-The write-out of V costs K T cycles at the end of the job because every row
-but row 0 is changed by reflector 0, and the passes cost (K − 1) periods
+The write-out of V costs T ⌈K/4⌉ cycles at the end of the job because every
+row but row 0 is changed by reflector 0, and the passes cost (K − 1) periods
 before it. On the default build this gives the following values, which
 ``make back-test`` measures on every job of the testbench against
 ``lat_back`` on all three K_MAX builds.
@@ -157,16 +159,16 @@ before it. On the default build this gives the following values, which
      - lat_back (cycles)
    * - 1
      - 1
-     - 32
+     - 33
    * - 4
      - 4
-     - 92
+     - 81
    * - 16
      - 8
-     - 528
+     - 433
    * - 16
      - 16
-     - 656
+     - 465
    * - 32
      - 32
-     - 2,088
+     - 1,321

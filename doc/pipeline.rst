@@ -78,11 +78,18 @@ which is what lets the buffers go without any lock or handshake.
        ``DC_RD_LAT``
      - msv_dc
    * - Back to U builder
-     - ``back_ub_wr_*``, one V entry or one (σ, 1/σ) pair a cycle
+     - ``back_ub_wr_*``, four V entries of one column a cycle (rows
+       ``back_ub_wr_row`` to ``back_ub_wr_row`` + 3, an enable per row in
+       ``back_ub_wr_word_en``), or one (σ, 1/σ) pair a cycle as word 0
      - internal
      - msv_ubuild
-   * - Gram and Σ/V exports
-     - ``gram_xbuf_wr_*`` and ``back_xbuf_wr_*``, one 64-bit word a cycle
+   * - Gram export
+     - ``gram_xbuf_wr_*``, one 64-bit word a cycle
+     - ``dma_xbuf_rd_*``, one 256-bit beat a cycle, latency ``XBUF_RD_LAT``
+     - msv_xbuf
+   * - Σ/V export
+     - ``back_xbuf_wr_*``, one 256-bit beat a cycle at an aligned word
+       address, with an enable per 64-bit word (``back_xbuf_wr_word_en``)
      - ``dma_xbuf_rd_*``, one 256-bit beat a cycle, latency ``XBUF_RD_LAT``
      - msv_xbuf
    * - U export

@@ -108,6 +108,8 @@ module msv_top
   logic          dma_cmd_rec_req_ready;
   msv_rec_rsp_t  dma_cmd_rec_rsp;
   logic          dma_cmd_rec_rsp_valid;
+  logic          dma_cmd_buserr_valid;
+  msv_buserr_t   dma_cmd_buserr;
 
   // Channel buffer ports
   logic                   dma_chbuf_wr_valid;
@@ -173,7 +175,8 @@ module msv_top
   logic              back_ub_wr_sigma;
   logic [KIDX_W-1:0] back_ub_wr_row;
   logic [KIDX_W-1:0] back_ub_wr_col;
-  msv_cfp32_t        back_ub_wr_data;
+  msv_cfp32_t [3:0]  back_ub_wr_data;
+  logic [3:0]        back_ub_wr_word_en;
 
   // Export buffers
   logic                    gram_xbuf_wr_valid;
@@ -183,7 +186,8 @@ module msv_top
   logic                    back_xbuf_wr_valid;
   logic                    back_xbuf_wr_bank;
   logic [SV_XADDR_W-1:0]   back_xbuf_wr_addr;
-  logic [63:0]             back_xbuf_wr_data;
+  logic [AXI_DATA_W-1:0]   back_xbuf_wr_data;
+  logic [3:0]              back_xbuf_wr_word_en;
   logic                    ub_xbuf_wr_valid;
   logic                    ub_xbuf_wr_bank;
   logic [U_XADDR_W-1:0]    ub_xbuf_wr_addr;
@@ -256,6 +260,8 @@ module msv_top
     .dma_cmd_rec_req_ready   (dma_cmd_rec_req_ready),
     .dma_cmd_rec_rsp         (dma_cmd_rec_rsp),
     .dma_cmd_rec_rsp_valid   (dma_cmd_rec_rsp_valid),
+    .dma_cmd_buserr_valid    (dma_cmd_buserr_valid),
+    .dma_cmd_buserr          (dma_cmd_buserr),
     .cmd_gram_start          (cmd_gram_start),
     .cmd_gram_job            (cmd_gram_job),
     .gram_hh_start           (gram_hh_start),
@@ -345,7 +351,9 @@ module msv_top
     .dma_xbuf_rd_beat        (dma_xbuf_rd_beat),
     .xgram_dma_rd_data       (xgram_dma_rd_data),
     .xsv_dma_rd_data         (xsv_dma_rd_data),
-    .xu_dma_rd_data          (xu_dma_rd_data)
+    .xu_dma_rd_data          (xu_dma_rd_data),
+    .dma_cmd_buserr_valid    (dma_cmd_buserr_valid),
+    .dma_cmd_buserr          (dma_cmd_buserr)
   );
 
   // Channel buffer
@@ -467,10 +475,12 @@ module msv_top
     .back_ub_wr_row     (back_ub_wr_row),
     .back_ub_wr_col     (back_ub_wr_col),
     .back_ub_wr_data    (back_ub_wr_data),
+    .back_ub_wr_word_en (back_ub_wr_word_en),
     .back_xbuf_wr_valid (back_xbuf_wr_valid),
     .back_xbuf_wr_bank  (back_xbuf_wr_bank),
     .back_xbuf_wr_addr  (back_xbuf_wr_addr),
     .back_xbuf_wr_data  (back_xbuf_wr_data),
+    .back_xbuf_wr_word_en(back_xbuf_wr_word_en),
     .back_ub_start      (back_ub_start),
     .back_ub_job        (back_ub_job)
   );
@@ -487,6 +497,7 @@ module msv_top
     .back_ub_wr_row    (back_ub_wr_row),
     .back_ub_wr_col    (back_ub_wr_col),
     .back_ub_wr_data   (back_ub_wr_data),
+    .back_ub_wr_word_en(back_ub_wr_word_en),
     .ub_chbuf_rd_valid (ub_chbuf_rd_valid),
     .ub_chbuf_rd_row   (ub_chbuf_rd_row),
     .chbuf_ub_rd_data  (chbuf_ub_rd_data),
@@ -516,18 +527,20 @@ module msv_top
   );
 
   msv_xbuf #(
-    .WORDS (SV_WORDS)
+    .WORDS    (SV_WORDS),
+    .WR_WORDS (4)
   ) u_xbuf_sv (
-    .clk      (clk),
-    .rst_n    (rst_n_sync),
-    .wr_valid (back_xbuf_wr_valid),
-    .wr_bank  (back_xbuf_wr_bank),
-    .wr_addr  (back_xbuf_wr_addr),
-    .wr_data  (back_xbuf_wr_data),
-    .rd_valid (dma_xbuf_rd_valid && (dma_xbuf_rd_kind == EXPORT_SV)),
-    .rd_bank  (dma_xbuf_rd_bank),
-    .rd_beat  (dma_xbuf_rd_beat[$clog2((SV_WORDS+3)/4)-1:0]),
-    .rd_data  (xsv_dma_rd_data)
+    .clk        (clk),
+    .rst_n      (rst_n_sync),
+    .wr_valid   (back_xbuf_wr_valid),
+    .wr_bank    (back_xbuf_wr_bank),
+    .wr_addr    (back_xbuf_wr_addr),
+    .wr_data    (back_xbuf_wr_data),
+    .wr_word_en (back_xbuf_wr_word_en),
+    .rd_valid   (dma_xbuf_rd_valid && (dma_xbuf_rd_kind == EXPORT_SV)),
+    .rd_bank    (dma_xbuf_rd_bank),
+    .rd_beat    (dma_xbuf_rd_beat[$clog2((SV_WORDS+3)/4)-1:0]),
+    .rd_data    (xsv_dma_rd_data)
   );
 
   msv_xbuf #(

@@ -59,11 +59,13 @@ module tb_back;
   logic                            back_ub_wr_sigma;
   logic          [     KIDX_W-1:0] back_ub_wr_row;
   logic          [     KIDX_W-1:0] back_ub_wr_col;
-  msv_cfp32_t                      back_ub_wr_data;
+  msv_cfp32_t    [            3:0] back_ub_wr_data;
+  logic          [            3:0] back_ub_wr_word_en;
   logic                            back_xbuf_wr_valid;
   logic                            back_xbuf_wr_bank;
   logic          [ SV_XADDR_W-1:0] back_xbuf_wr_addr;
-  logic          [           63:0] back_xbuf_wr_data;
+  logic          [ AXI_DATA_W-1:0] back_xbuf_wr_data;
+  logic          [            3:0] back_xbuf_wr_word_en;
   logic                            back_ub_start;
   msv_job_t                        back_ub_job;
 
@@ -126,6 +128,19 @@ module tb_back;
   logic     [63:0] xb         [2][SV_WORDS];
   bit              xb_seen    [2][SV_WORDS];
   int              bad_writes;
+  int              bad_beats;
+  int              ub_v_beats;
+  int              xb_v_beats;
+
+  // Every write is one beat of up to four words. A V beat holds rows r to r+3 of one column
+  // with r a multiple of four and its enables running from word 0 up to row K-1. A singular
+  // value is word 0 of row 0 to the U builder and the one enabled word of its export beat.
+  function automatic bit v_enables_ok(input int row, input logic [3:0] word_en);
+    for (int word = 0; word < 4; word++) begin
+      if (word_en[word] != (row + word < run.k)) return 0;
+    end
+    return 1;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && back_ub_wr_valid) begin
@@ -135,23 +150,53 @@ module tb_back;
               (!back_ub_wr_sigma && int'(back_ub_wr_row) >= run.k)) begin
         bad_writes++;
       end else if (back_ub_wr_sigma) begin
+        if (back_ub_wr_row != 0 || back_ub_wr_word_en != 4'b0001) bad_beats++;
         if (ub_s_seen[back_ub_wr_bank][back_ub_wr_col]) bad_writes++;
-        ub_s[back_ub_wr_bank][back_ub_wr_col] = back_ub_wr_data;
+        ub_s[back_ub_wr_bank][back_ub_wr_col] = back_ub_wr_data[0];
         ub_s_seen[back_ub_wr_bank][back_ub_wr_col] = 1;
       end else begin
-        if (ub_v_seen[back_ub_wr_bank][back_ub_wr_row][back_ub_wr_col]) bad_writes++;
-        ub_v[back_ub_wr_bank][back_ub_wr_row][back_ub_wr_col] = back_ub_wr_data;
-        ub_v_seen[back_ub_wr_bank][back_ub_wr_row][back_ub_wr_col] = 1;
+        ub_v_beats++;
+        if (back_ub_wr_row % 4 != 0) bad_beats++;
+        if (!v_enables_ok(int'(back_ub_wr_row), back_ub_wr_word_en)) bad_beats++;
+        for (int word = 0; word < 4; word++) begin
+          int row;
+          row = int'(back_ub_wr_row) + word;
+          if (back_ub_wr_word_en[word] && row < int'(K_MAX)) begin
+            if (row >= run.k || ub_v_seen[back_ub_wr_bank][row][back_ub_wr_col]) bad_writes++;
+            ub_v[back_ub_wr_bank][row][back_ub_wr_col] = back_ub_wr_data[word];
+            ub_v_seen[back_ub_wr_bank][row][back_ub_wr_col] = 1;
+          end
+        end
       end
     end
     if (rst_n && back_xbuf_wr_valid) begin
-      if (!run_busy || back_xbuf_wr_bank != job_bank(
-              run.job
-          ) || xb_seen[back_xbuf_wr_bank][back_xbuf_wr_addr]) begin
+      int base;
+      bit own_bank;
+      base = int'(back_xbuf_wr_addr);
+      own_bank = run_busy && back_xbuf_wr_bank == job_bank(run.job);
+      if (!own_bank || base % 4 != 0 || back_xbuf_wr_word_en == 4'b0000) begin
         bad_writes++;
       end else begin
-        xb[back_xbuf_wr_bank][back_xbuf_wr_addr] = back_xbuf_wr_data;
-        xb_seen[back_xbuf_wr_bank][back_xbuf_wr_addr] = 1;
+        if (back_ub_wr_sigma) begin
+          if (!$onehot(back_xbuf_wr_word_en)) bad_beats++;
+          if (!back_xbuf_wr_word_en[back_ub_wr_col%4]) bad_beats++;
+          if (base != int'(back_ub_wr_col) / 4 * 4) bad_beats++;
+        end else begin
+          xb_v_beats++;
+          if (!v_enables_ok((base - 32) % (((run.k + 3) / 4) * 4), back_xbuf_wr_word_en)) begin
+            bad_beats++;
+          end
+        end
+        for (int word = 0; word < 4; word++) begin
+          if (back_xbuf_wr_word_en[word]) begin
+            if (base + word >= int'(SV_WORDS) || xb_seen[back_xbuf_wr_bank][base+word])
+              bad_writes++;
+            else begin
+              xb[back_xbuf_wr_bank][base+word] = back_xbuf_wr_data[64*word+:64];
+              xb_seen[back_xbuf_wr_bank][base+word] = 1;
+            end
+          end
+        end
       end
     end
   end
@@ -307,6 +352,8 @@ module tb_back;
       for (int r = 0; r < K_MAX; r++) ub_v_seen[bank][r][c] = 0;
     end
     for (int w = 0; w < int'(SV_WORDS); w++) xb_seen[bank][w] = 0;
+    ub_v_beats = 0;
+    xb_v_beats = 0;
   endfunction
 
   // Compare the finished job with the model and with double arithmetic
@@ -409,6 +456,14 @@ module tb_back;
     end
     check(bad == 0, $sformatf("Sigma/V export words, mask %b, %0d wrong", rec.job.out_mask, bad));
 
+    // One beat per group of four rows of every column
+    check(ub_v_beats == rec.t * ((rec.k + 3) / 4), $sformatf(
+          "k=%0d t=%0d, %0d V beats to the U builder", rec.k, rec.t, ub_v_beats));
+    check(
+        xb_v_beats == (export_on ? rec.t * ((rec.k + 3) / 4) : 0), $sformatf(
+        "k=%0d t=%0d mask %b, %0d V beats to the export", rec.k, rec.t, rec.job.out_mask, xb_v_beats
+        ));
+
     // Orthonormal columns, in double
     worst = 0.0;
     for (int a = 0; a < rec.t; a++) begin
@@ -496,6 +551,9 @@ module tb_back;
     failed = 0;
     cycle = 0;
     bad_writes = 0;
+    bad_beats = 0;
+    ub_v_beats = 0;
+    xb_v_beats = 0;
     run_busy = 0;
     dc_back_start = 1'b0;
     dc_back_job = '0;
@@ -617,6 +675,7 @@ module tb_back;
              kinds[5], back_to_back);
     check(bad_writes == 0, $sformatf(
           "%0d writes outside the job, its bank or its range, or twice", bad_writes));
+    check(bad_beats == 0, $sformatf("%0d beats misaligned or with wrong word enables", bad_beats));
     for (int k = 4; k <= int'(K_MAX); k *= 2) begin
       $display("K_MAX %0d: lat_back(%0d, %0d) = %0d", K_MAX, k, k, lat_back(k, k));
     end

@@ -28,7 +28,8 @@ module tb_chan_ubuild;
   logic back_ub_wr_sigma;
   logic [KIDX_W-1:0] back_ub_wr_row;
   logic [KIDX_W-1:0] back_ub_wr_col;
-  msv_cfp32_t back_ub_wr_data;
+  msv_cfp32_t [3:0] back_ub_wr_data;
+  logic [3:0] back_ub_wr_word_en;
   logic ub_xbuf_wr_valid;
   logic ub_xbuf_wr_bank;
   logic [U_XADDR_W-1:0] ub_xbuf_wr_addr;
@@ -66,6 +67,7 @@ msv_chbuf u_chbuf (
       .back_ub_wr_row    (back_ub_wr_row),
       .back_ub_wr_col    (back_ub_wr_col),
       .back_ub_wr_data   (back_ub_wr_data),
+      .back_ub_wr_word_en(back_ub_wr_word_en),
       .ub_chbuf_rd_valid (ub_chbuf_rd_valid),
       .ub_chbuf_rd_row   (ub_chbuf_rd_row),
       .chbuf_ub_rd_data  (chbuf_ub_rd_data),
@@ -445,24 +447,31 @@ msv_chbuf u_chbuf (
     scales.push_back(rinv);
   endtask
 
-  // Input buffer of one job, written into its bank as msv_back would
+  // Input buffer of one job, written into its bank as msv_back would, four rows a cycle. Words
+  // past row K-1 carry random data with their enables off.
   task automatic write_inputs(input int index);
     job_t job;
     job = jobs[index];
     for (int col = 0; col < job.t; col++) begin
-      for (int row = 0; row < job.k; row++) begin
+      for (int row = 0; row < job.k; row += 4) begin
         @(negedge clk);
         back_ub_wr_valid <= 1'b1;
         back_ub_wr_bank  <= job.seq[0];
         back_ub_wr_sigma <= 1'b0;
         back_ub_wr_row   <= KIDX_W'(row);
         back_ub_wr_col   <= KIDX_W'(col);
-        back_ub_wr_data  <= vectors[index][row][col];
+        for (int word = 0; word < 4; word++) begin
+          msv_cfp32_t filler;
+          filler = '{im: $urandom(), re: $urandom()};
+          back_ub_wr_word_en[word] <= (row + word < job.k);
+          back_ub_wr_data[word] <= (row + word < job.k) ? vectors[index][row+word][col] : filler;
+        end
       end
       @(negedge clk);
-      back_ub_wr_sigma <= 1'b1;
-      back_ub_wr_row   <= '0;
-      back_ub_wr_data  <= '{im: scales[index][col], re: 32'h3f80_0000};
+      back_ub_wr_sigma   <= 1'b1;
+      back_ub_wr_row     <= '0;
+      back_ub_wr_word_en <= 4'b0001;
+      back_ub_wr_data[0] <= '{im: scales[index][col], re: 32'h3f80_0000};
     end
     @(negedge clk);
     back_ub_wr_valid <= 1'b0;
@@ -499,6 +508,7 @@ msv_chbuf u_chbuf (
     back_ub_wr_row = '0;
     back_ub_wr_col = '0;
     back_ub_wr_data = '0;
+    back_ub_wr_word_en = '0;
     dma_chbuf_wr_valid = 1'b0;
     dma_chbuf_wr_row = '0;
     dma_chbuf_wr_part = '0;

@@ -2,7 +2,7 @@
 // We sort Lambda on a comparison network and stream the T selected values through square
 // root, truncation and reciprocal. Q_D enters a skewed lane store scaled by the phases, and
 // each reflector from K-2 down to 0 is then one pass of T columns through the row lanes and
-// the lane tree, with the next reflector loading meanwhile. V leaves one word a cycle at the end.
+// the lane tree, with the next reflector loading meanwhile. V leaves four rows a cycle at the end.
 module msv_back
   import msv_pkg::*;
   import msv_sched_pkg::*;
@@ -26,11 +26,13 @@ module msv_back
     output logic                            back_ub_wr_sigma,
     output logic          [     KIDX_W-1:0] back_ub_wr_row,
     output logic          [     KIDX_W-1:0] back_ub_wr_col,
-    output msv_cfp32_t                      back_ub_wr_data,
+    output msv_cfp32_t    [            3:0] back_ub_wr_data,
+    output logic          [            3:0] back_ub_wr_word_en,
     output logic                            back_xbuf_wr_valid,
     output logic                            back_xbuf_wr_bank,
     output logic          [ SV_XADDR_W-1:0] back_xbuf_wr_addr,
-    output logic          [           63:0] back_xbuf_wr_data,
+    output logic          [ AXI_DATA_W-1:0] back_xbuf_wr_data,
+    output logic          [            3:0] back_xbuf_wr_word_en,
     output logic                            back_ub_start,
     output msv_job_t                        back_ub_job
 );
@@ -49,6 +51,7 @@ module msv_back
   localparam int unsigned SIGMA_SPAN = 1 + LAT_SQRT + LAT_RECIP;
   localparam int unsigned PHASE_AT = 1 + DC_RD_LAT + LAT_MUL;
   localparam int unsigned COL_WORDS_W = K_W + 1;
+  localparam int unsigned BEAT_WORDS = 4;
 
   typedef enum logic [1:0] {
     REFL_TAG_DELTA,
@@ -69,6 +72,7 @@ module msv_back
     logic [KIDX_W-1:0] addr;
     logic [KIDX_W-1:0] lane;
     logic [SV_XADDR_W-1:0] xaddr;
+    logic [BEAT_WORDS-1:0] word_en;
   } vout_t;
 
   // Job and its schedule
@@ -80,7 +84,7 @@ module msv_back
   logic                                        export_on;
   logic          [      LAT_W-1:0]             period_q;
   logic          [      LAT_W-1:0]             first_q;
-  logic          [      LAT_W-1:0]             v_words_q;
+  logic          [      LAT_W-1:0]             v_beats_q;
   logic          [      LAT_W-1:0]             out_start_q;
   logic          [      LAT_W-1:0]             done_at_q;
   logic          [      LAT_W-1:0]             pass_span_q;
@@ -186,8 +190,9 @@ module msv_back
   /* verilator lint_off UNUSEDSIGNAL */
   vout_t                                       out_write_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  msv_cfp32_t                                  out_data_q;
+  msv_cfp32_t    [ BEAT_WORDS-1:0]             out_data_q;
   msv_cfp32_t                                  sigma_pair;
+  logic          [ SV_XADDR_W-1:0]             sigma_beat_addr;
 
   function automatic logic [LAT_W-1:0] max3(input logic [LAT_W-1:0] a, input logic [LAT_W-1:0] b,
                                             input logic [LAT_W-1:0] c);
@@ -240,14 +245,14 @@ module msv_back
       write_at_q <= TAP_W'(LEAF_AT + LAT_MUL + LAT_CMAC) + TAP_W'(LAT_ADD) * TAP_W'(tree_levels);
       period_q <= max3(LAT_W'(job_t), pass_min, LAT_W'(job_k) + 1'b1);
       first_q <= (LAT_W'(job_k) + 6 > LAT_W'(SORTED_AT)) ? LAT_W'(job_k) + 6 : LAT_W'(SORTED_AT);
-      v_words_q <= LAT_W'(job_k) * LAT_W'(job_t);
+      v_beats_q <= LAT_W'(out_col_words >> 2) * LAT_W'(job_t);
     end
     if (busy && count == 1) pass_span_q <= LAT_W'(job_k - 1'b1) * period_q;
     if (busy && count == 2) begin
       out_start_q <= (out_start_min > first_q + pass_span_q) ? out_start_min :
           first_q + pass_span_q;
     end
-    if (busy && count == 3) done_at_q <= out_start_q + v_words_q + 2;
+    if (busy && count == 3) done_at_q <= out_start_q + v_beats_q + 3;
   end
 
   assign done = busy && count > 3 && count == done_at_q;
@@ -575,7 +580,8 @@ module msv_back
       .rd_rows    (store_rd_rows)
   );
 
-  // V output, K words of column t from word j_t of the store
+  // V output, rows 4g to 4g+3 of column t from word j_t of the store. The last pass writes
+  // column j_0 in cycle out_start, so the first beat is read one cycle later.
   assign out_col_words = (COL_WORDS_W'(job_k) + COL_WORDS_W'(3)) & ~COL_WORDS_W'(3);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -584,19 +590,19 @@ module msv_back
       out_row      <= '0;
       out_col      <= '0;
       out_col_base <= '0;
-    end else if (busy && count + 1'b1 == out_start_q && count > 3) begin
+    end else if (busy && count == out_start_q && count > 3) begin
       out_active   <= 1'b1;
       out_row      <= '0;
       out_col      <= '0;
       out_col_base <= SV_XADDR_W'(SIGMA_WORDS);
     end else if (out_active) begin
-      if (K_W'(out_row) + 1'b1 == job_k) begin
+      if (K_W'(out_row) + K_W'(BEAT_WORDS) >= job_k) begin
         out_row      <= '0;
         out_col      <= out_col + 1'b1;
         out_col_base <= out_col_base + SV_XADDR_W'(out_col_words);
         if (K_W'(out_col) + 1'b1 == job_t) out_active <= 1'b0;
       end else begin
-        out_row <= out_row + 1'b1;
+        out_row <= out_row + KIDX_W'(BEAT_WORDS);
       end
     end
   end
@@ -607,6 +613,10 @@ module msv_back
   assign out_issue.addr  = sort_index[out_col];
   assign out_issue.lane  = out_row + sort_index[out_col];
   assign out_issue.xaddr = out_col_base + SV_XADDR_W'(out_row);
+
+  for (genvar word = 0; word < BEAT_WORDS; word++) begin : g_out_word
+    assign out_issue.word_en[word] = K_W'(out_row) + K_W'(word) < job_k;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -624,25 +634,32 @@ module msv_back
     end
     if (out_read_valid) begin
       out_write_q <= out_read_q;
-      out_data_q  <= store_rd_raw[out_read_q.lane];
+      for (int word = 0; word < BEAT_WORDS; word++) begin
+        out_data_q[word] <= store_rd_raw[out_read_q.lane+KIDX_W'(word)];
+      end
     end
   end
 
   // Write ports, singular values first, V at the end
-  assign sigma_pair.re = sigma_value;
-  assign sigma_pair.im = sigma_inv;
+  assign sigma_pair.re   = sigma_value;
+  assign sigma_pair.im   = sigma_inv;
+  assign sigma_beat_addr = SV_XADDR_W'(sigma_col) & ~SV_XADDR_W'(BEAT_WORDS - 1);
 
+  // A singular value goes to the U builder as word 0 of row 0, and to the export as the one
+  // enabled word of its aligned beat.
   always_comb begin
-    back_ub_wr_valid   = sigma_valid || out_write_valid;
-    back_ub_wr_bank    = job_bank(job_q);
-    back_ub_wr_sigma   = sigma_valid;
-    back_ub_wr_row     = sigma_valid ? '0 : out_write_q.row;
-    back_ub_wr_col     = sigma_valid ? sigma_col : out_write_q.col;
-    back_ub_wr_data    = sigma_valid ? sigma_pair : out_data_q;
-    back_xbuf_wr_valid = export_on && back_ub_wr_valid;
-    back_xbuf_wr_bank  = job_bank(job_q);
-    back_xbuf_wr_addr  = sigma_valid ? SV_XADDR_W'(sigma_col) : out_write_q.xaddr;
-    back_xbuf_wr_data  = back_ub_wr_data;
+    back_ub_wr_valid     = sigma_valid || out_write_valid;
+    back_ub_wr_bank      = job_bank(job_q);
+    back_ub_wr_sigma     = sigma_valid;
+    back_ub_wr_row       = sigma_valid ? '0 : out_write_q.row;
+    back_ub_wr_col       = sigma_valid ? sigma_col : out_write_q.col;
+    back_ub_wr_data      = sigma_valid ? {BEAT_WORDS{sigma_pair}} : out_data_q;
+    back_ub_wr_word_en   = sigma_valid ? BEAT_WORDS'(1) : out_write_q.word_en;
+    back_xbuf_wr_valid   = export_on && back_ub_wr_valid;
+    back_xbuf_wr_bank    = job_bank(job_q);
+    back_xbuf_wr_addr    = sigma_valid ? sigma_beat_addr : out_write_q.xaddr;
+    back_xbuf_wr_word_en = sigma_valid ? BEAT_WORDS'(1) << sigma_col[1:0] : out_write_q.word_en;
+    back_xbuf_wr_data    = back_ub_wr_data;
   end
 
   // Hand-off

@@ -3,20 +3,24 @@ module msv_back_chk
   import msv_pkg::*;
   import msv_sched_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     dc_back_start,
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      dc_back_start,
     // The checker reads a few fields of the job
     /* verilator lint_off UNUSEDSIGNAL */
-    input msv_job_t dc_back_job,
-    input logic     back_ub_start,
-    input logic     back_dc_rd_valid,
-    input logic     back_refl_rd_valid,
-    input logic     back_ub_wr_valid,
-    input logic     back_ub_wr_sigma,
-    input logic     back_xbuf_wr_valid,
-    input logic     busy,
-    input msv_job_t job_q
+    input msv_job_t                  dc_back_job,
+    input logic                      back_ub_start,
+    input logic                      back_dc_rd_valid,
+    input logic                      back_refl_rd_valid,
+    input logic                      back_ub_wr_valid,
+    input logic                      back_ub_wr_sigma,
+    input logic     [    KIDX_W-1:0] back_ub_wr_row,
+    input logic     [           3:0] back_ub_wr_word_en,
+    input logic                      back_xbuf_wr_valid,
+    input logic     [SV_XADDR_W-1:0] back_xbuf_wr_addr,
+    input logic     [           3:0] back_xbuf_wr_word_en,
+    input logic                      busy,
+    input msv_job_t                  job_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -70,6 +74,29 @@ module msv_back_chk
   a_export_follows_ub :
   assert property (@(posedge clk) disable iff (!rst_n) back_xbuf_wr_valid |-> back_ub_wr_valid);
 
+  // Beat writes, aligned, and V enables run from word 0 without a gap
+  a_ub_row_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_ub_wr_valid |-> back_ub_wr_row[1:0] == 2'd0);
+
+  a_ub_sigma_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_ub_wr_valid && back_ub_wr_sigma |-> back_ub_wr_word_en == 4'b0001);
+
+  a_ub_v_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_ub_wr_valid && !back_ub_wr_sigma |->
+      back_ub_wr_word_en inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  a_xbuf_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_xbuf_wr_valid |-> back_xbuf_wr_addr[1:0] == 2'd0 && back_xbuf_wr_word_en != 4'b0000);
+
+  a_xbuf_sigma_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_xbuf_wr_valid && back_ub_wr_sigma |->
+      back_xbuf_wr_word_en inside {4'b0001, 4'b0010, 4'b0100, 4'b1000});
+
   a_sigma_is_write :
   assert property (@(posedge clk) disable iff (!rst_n) back_ub_wr_sigma |-> back_ub_wr_valid);
 
@@ -88,16 +115,20 @@ module msv_back_chk
 endmodule
 
 bind msv_back msv_back_chk u_msv_back_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .dc_back_start     (dc_back_start),
-    .dc_back_job       (dc_back_job),
-    .back_ub_start     (back_ub_start),
-    .back_dc_rd_valid  (back_dc_rd_valid),
-    .back_refl_rd_valid(back_refl_rd_valid),
-    .back_ub_wr_valid  (back_ub_wr_valid),
-    .back_ub_wr_sigma  (back_ub_wr_sigma),
-    .back_xbuf_wr_valid(back_xbuf_wr_valid),
-    .busy              (busy),
-    .job_q             (job_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .dc_back_start       (dc_back_start),
+    .dc_back_job         (dc_back_job),
+    .back_ub_start       (back_ub_start),
+    .back_dc_rd_valid    (back_dc_rd_valid),
+    .back_refl_rd_valid  (back_refl_rd_valid),
+    .back_ub_wr_valid    (back_ub_wr_valid),
+    .back_ub_wr_sigma    (back_ub_wr_sigma),
+    .back_ub_wr_row      (back_ub_wr_row),
+    .back_ub_wr_word_en  (back_ub_wr_word_en),
+    .back_xbuf_wr_valid  (back_xbuf_wr_valid),
+    .back_xbuf_wr_addr   (back_xbuf_wr_addr),
+    .back_xbuf_wr_word_en(back_xbuf_wr_word_en),
+    .busy                (busy),
+    .job_q               (job_q)
 );

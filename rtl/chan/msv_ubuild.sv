@@ -16,7 +16,8 @@ module msv_ubuild
     input  logic                         back_ub_wr_sigma,
     input  logic       [     KIDX_W-1:0] back_ub_wr_row,
     input  logic       [     KIDX_W-1:0] back_ub_wr_col,
-    input  msv_cfp32_t                   back_ub_wr_data,
+    input  msv_cfp32_t [            3:0] back_ub_wr_data,
+    input  logic       [            3:0] back_ub_wr_word_en,
     output logic                         ub_chbuf_rd_valid,
     output logic       [CHBUF_ROW_W-1:0] ub_chbuf_rd_row,
     input  msv_h_row_t                   chbuf_ub_rd_data,
@@ -38,6 +39,7 @@ module msv_ubuild
   localparam int unsigned V_ADDR_W = $clog2(V_DEPTH);
   localparam int unsigned QUARTER = K_MAX / 4;
   localparam int unsigned HALF = K_MAX / 2;
+  localparam int unsigned WR_WORDS = 4;
 
   // Stages counted from the row issue
   localparam int unsigned S_H = CHBUF_RD_LAT;
@@ -86,8 +88,9 @@ module msv_ubuild
   entry_ctrl_t [S_OUT:1] ctrl;
 
   // Datapath
-  logic [1:0] write_slot;
-  logic [V_ADDR_W-1:0] v_wr_addr;
+  logic [WR_WORDS-1:0][1:0] write_slot;
+  logic [K_MAX-1:0][V_ADDR_W-1:0] v_wr_addr;
+  msv_cfp32_t [K_MAX-1:0] v_wr_data;
   logic [BUF_ADDR_W-1:0] wr_addr;
   msv_h_row_t lane_sample;
   msv_cfp32_t [K_MAX-1:0] sample_fp;
@@ -219,18 +222,35 @@ module msv_ubuild
   // K_MAX / 2 if k < K_MAX / 2, and to slot 2 of lane k otherwise. A lane of a group of size G
   // then finds row (lane mod G) in the slot of that row, so every write is one RAM word per lane
   // and the job's K need not be known when msv_back fills the buffer.
+  //
+  // msv_back writes rows r to r+3 of a column at once. When K_MAX / 4 is 2, rows 0 and 1 (slot 0)
+  // and rows 2 and 3 (slot 1) share lanes, and the higher row wins the lane. That is safe
+  // because a job with row 2 or 3 has K > K_MAX / 4 and reads those lanes from slot 1.
   assign wr_addr = {back_ub_wr_bank, back_ub_wr_col};
-  assign write_slot = (32'(back_ub_wr_row) < QUARTER) ? 2'd0
-                    : (32'(back_ub_wr_row) < HALF) ? 2'd1 : 2'd2;
-  assign v_wr_addr = {write_slot, wr_addr};
+
+  for (genvar word = 0; word < WR_WORDS; word++) begin : g_write_slot
+    assign write_slot[word] = (32'(back_ub_wr_row) + word < QUARTER) ? 2'd0
+                            : (32'(back_ub_wr_row) + word < HALF) ? 2'd1 : 2'd2;
+  end
 
   always_comb begin
     for (int lane = 0; lane < K_MAX; lane++) begin
-      case (write_slot)
-        2'd0: v_wr_en[lane] = (32'(back_ub_wr_row) == (lane & (QUARTER - 1)));
-        2'd1: v_wr_en[lane] = (32'(back_ub_wr_row) == (lane & (HALF - 1)));
-        default: v_wr_en[lane] = (32'(back_ub_wr_row) == lane);
-      endcase
+      v_wr_en[lane]   = 1'b0;
+      v_wr_addr[lane] = {write_slot[0], wr_addr};
+      v_wr_data[lane] = back_ub_wr_data[0];
+      for (int word = 0; word < WR_WORDS; word++) begin
+        logic hit;
+        case (write_slot[word])
+          2'd0: hit = (32'(back_ub_wr_row) + word == (lane & (QUARTER - 1)));
+          2'd1: hit = (32'(back_ub_wr_row) + word == (lane & (HALF - 1)));
+          default: hit = (32'(back_ub_wr_row) + word == lane);
+        endcase
+        if (hit && back_ub_wr_word_en[word]) begin
+          v_wr_en[lane]   = 1'b1;
+          v_wr_addr[lane] = {write_slot[word], wr_addr};
+          v_wr_data[lane] = back_ub_wr_data[word];
+        end
+      end
       v_wr_en[lane] = v_wr_en[lane] && back_ub_wr_valid && !back_ub_wr_sigma;
     end
   end
@@ -253,8 +273,8 @@ module msv_ubuild
     ) u_v_ram (
         .clk(clk),
         .wr_en(v_wr_en[lane]),
-        .wr_addr(v_wr_addr),
-        .wr_data(back_ub_wr_data),
+        .wr_addr(v_wr_addr[lane]),
+        .wr_data(v_wr_data[lane]),
         .rd_en(ctrl[S_CMAC-1].valid && ctrl[S_CMAC-1].first),
         .rd_addr({
           lane_slot[lane][1] ? 2'd2 : lane_slot[lane],
@@ -321,7 +341,7 @@ module msv_ubuild
         .clk    (clk),
         .wr_en  (back_ub_wr_valid && back_ub_wr_sigma),
         .wr_addr(wr_addr),
-        .wr_data(back_ub_wr_data.im),
+        .wr_data(back_ub_wr_data[0].im),
         .rd_en  (ctrl[S_MUL-1].valid),
         .rd_addr({job_bank(job_q), ctrl[S_MUL-1].col + KIDX_W'(group)}),
         .rd_data(rinv[group])

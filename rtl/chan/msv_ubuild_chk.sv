@@ -11,6 +11,8 @@ module msv_ubuild_chk
     input logic                     back_ub_wr_bank,
     input logic     [   KIDX_W-1:0] back_ub_wr_row,
     input logic     [   KIDX_W-1:0] back_ub_wr_col,
+    input logic                     back_ub_wr_sigma,
+    input logic     [          3:0] back_ub_wr_word_en,
     input logic                     ub_chbuf_rd_valid,
     input logic                     ub_xbuf_wr_valid,
     input logic                     ub_xbuf_wr_bank,
@@ -111,6 +113,13 @@ module msv_ubuild_chk
   ))
   else $error("%m: input buffer write address is unknown");
 
+  // A V write is a group of rows from a multiple of four, a singular value is word 0
+  a_input_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) back_ub_wr_valid |->
+      (back_ub_wr_sigma ? (back_ub_wr_word_en == 4'b0001 && back_ub_wr_row == '0)
+                        : (back_ub_wr_row[1:0] == 2'd0 && back_ub_wr_word_en[0])))
+  else $error("%m: input row %0d, word enables %b", back_ub_wr_row, back_ub_wr_word_en);
+
   // Reads and writes inside the job window
   a_reads_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ub_chbuf_rd_valid |-> busy)
@@ -176,6 +185,8 @@ bind msv_ubuild msv_ubuild_chk u_ubuild_chk (
     .back_ub_wr_bank     (back_ub_wr_bank),
     .back_ub_wr_row      (back_ub_wr_row),
     .back_ub_wr_col      (back_ub_wr_col),
+    .back_ub_wr_sigma    (back_ub_wr_sigma),
+    .back_ub_wr_word_en  (back_ub_wr_word_en),
     .ub_chbuf_rd_valid   (ub_chbuf_rd_valid),
     .ub_xbuf_wr_valid    (ub_xbuf_wr_valid),
     .ub_xbuf_wr_bank     (ub_xbuf_wr_bank),
