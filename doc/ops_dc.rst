@@ -369,11 +369,11 @@ positions skipped. At level l (B = 2^l) the phases take
    * - Phase
      - Cycles
    * - sort and z
-     - 2B + 4
+     - B + 2
    * - tolerance and small weights
-     - B + 8
+     - 5
    * - close-pole tree
-     - 4 + 34 l
+     - 30 l
    * - weight sum
      - B + 10
    * - origin and bracket
@@ -381,13 +381,13 @@ positions skipped. At level l (B = 2^l) the phases take
    * - one iteration (run ``iters`` times)
      - B + 52
    * - rank-one vector
-     - B + 34
+     - B + 28
    * - eigenvectors
-     - 2B + 40
+     - 2B + 36
    * - undoing the rotations
-     - l (B + 10)
+     - 2B − 2 + 5 l
    * - merge multiply
-     - B²/2 + 10
+     - B²/4 + 8
 
 and the load and the result write add k + 6 and 2k + 4 cycles. The start
 pulse is cycle 0 and ``dc_back_start`` comes in cycle lat_dc, so
@@ -395,15 +395,43 @@ pulse is cycle 0 and ``dc_back_start`` comes in cycle lat_dc, so
 .. code-block:: text
 
    lat_dc(k, iters) = 3k + 10 + SUM over l = 1 .. ceil(log2 k) of
-                      (8·2^l + 140 + 44·l + l·2^l + iters·(2^l + 52) + 2^(2l-1))
+                      (8·2^l + 117 + 35·l + iters·(2^l + 52) + 2^(2l-2))
 
+Several phases overlap the next one or do their work inside another
+phase. We note them here because the listing gives no hint of them:
+
+* The sort computes every rank in B cycles and then moves every pole and
+  weight to its position in one cycle. The two maxima of the tolerance are
+  taken over the lanes during the rank count, which is allowed because
+  their order is free, so the tolerance phase only forms tol and the live
+  flags.
+* One close-pole tree step takes 30 cycles. The pole updates of a step land
+  in its last cycle, and the next tree step (or the weight sum) reads them
+  in the cycle after. The deflation count of the level is taken in the
+  first cycle of the weight sum.
+* The square root of the rank-one vector is still in flight when the
+  eigenvector phase starts, and its result is taken in the fourth cycle of
+  that phase, just before the first division needs it.
+* Tree step t records at most one rotation in each group of 2^(t+1)
+  positions, at the left position of its pair. The undo therefore visits
+  the B/2^(t+1) groups of step t and not every position. A rotation uses
+  both multipliers for two cycles and writes U twice, so a group issues
+  every other cycle, and step t takes B/2^t + 5 cycles.
+* The merge multiply forms row r of the left child and row H + r of the
+  right child together, on the two multipliers and with the two U copies,
+  so it issues B²/4 products a lane. The right row is written one cycle
+  after the left one, because the Q RAM has one write port.
+
+None of this changes an operand or an accumulation order of the listing.
 The stage testbench (``make dc-test``) checks the finish of every job
 against lat_dc and prints the cycles of each level. One iteration costs
-B + 52 cycles, against a planning figure of about 50 + B, but the other
-phases of a level add about 8B + 140 + 44l + lB + B²/2 cycles, so the stage
-is well above its planning budget (table below). The phases run one after another,
-and overlapping them (the merge multiply with the next level, the weight sum
-with the origin evaluation) is where the cycles can come back.
+B + 52 cycles, against a planning figure of about 50 + B, and the other
+phases of a level add about 8B + 117 + 35l + B²/4 cycles, so the stage
+is still above its planning budget (table below). The phases of one level
+still run one after another. The close-pole tree (30 cycles a step, mostly
+the square root and the reciprocal) and the eigenvector passes are now the
+largest parts, and the merge multiply of one level could still overlap the
+setup of the next.
 
 .. list-table:: Cycles at iters = 10, measured by ``make dc-test-default``
    :header-rows: 1
@@ -414,17 +442,17 @@ with the origin evaluation) is where the cycles can come back.
      - Stage (lat_dc)
      - Planning budget
    * - 4
-     - 744, 836
+     - 709, 783
      - 54, 56
-     - 1,602
+     - 1,514
      - none given
    * - 16
-     - 744, 836, 992, 1,316
+     - 709, 783, 902, 1,129
      - 54, 56, 60, 68
-     - 3,946
+     - 3,581
      - about 2,850
    * - 32
-     - 744, 836, 992, 1,316, 2,128
+     - 709, 783, 902, 1,129, 1,644
      - 54, 56, 60, 68, 84
-     - 6,122
+     - 5,273
      - about 4,300

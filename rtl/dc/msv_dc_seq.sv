@@ -44,9 +44,9 @@ module msv_dc_seq
     case (phase_q)
       PH_DEFL: begin
         tree_up = 1'b1;
-        sub_len = STEP_W'(34);
+        sub_len = STEP_W'(30);
       end
-      PH_UNDO: sub_len = block + STEP_W'(10);
+      PH_UNDO: sub_len = (block >> tree_q) + STEP_W'(5);
       default: ;
     endcase
   end
@@ -57,17 +57,17 @@ module msv_dc_seq
   always_comb begin
     case (phase_q)
       PH_LOAD: phase_end = step_q == STEP_W'(k_q) + STEP_W'(4);
-      PH_SORT: phase_end = step_q == (block << 1) + STEP_W'(3);
-      PH_TOL: phase_end = step_q == block + STEP_W'(7);
-      PH_DEFL: phase_end = (tree_q == level_q) && (sub_q == STEP_W'(3));
+      PH_SORT: phase_end = step_q == block + STEP_W'(1);
+      PH_TOL: phase_end = step_q == STEP_W'(4);
+      PH_DEFL: phase_end = (tree_q == level_q - LEVEL_W'(1)) && sub_end;
       PH_WSUM: phase_end = step_q == block + STEP_W'(9);
       PH_ORIGIN: phase_end = step_q == block + STEP_W'(29);
       PH_ITER: phase_end = step_q == block + STEP_W'(51);
-      PH_ZHAT: phase_end = step_q == block + STEP_W'(33);
-      PH_VEC: phase_end = step_q == (block << 1) + STEP_W'(39);
+      PH_ZHAT: phase_end = step_q == block + STEP_W'(27);
+      PH_VEC: phase_end = step_q == (block << 1) + STEP_W'(35);
       PH_UNDO: phase_end = (tree_q == '0) && sub_end;
       PH_MMUL:
-      phase_end = step_q == (STEP_W'(1) << ((STEP_W'(level_q) << 1) - STEP_W'(1))) + STEP_W'(9);
+      phase_end = step_q == (STEP_W'(1) << ((STEP_W'(level_q) << 1) - STEP_W'(2))) + STEP_W'(7);
       PH_OUT: phase_end = step_q == (STEP_W'(k_q) << 1) + STEP_W'(3);
       default: phase_end = 1'b0;
     endcase

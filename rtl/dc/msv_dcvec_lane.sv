@@ -99,9 +99,9 @@ module msv_dcvec_lane
   msv_fp32_t c_q;
   msv_fp32_t s_q;
   msv_fp32_t cc_q;
+  msv_fp32_t ss_q;
+  msv_fp32_t gap_c_q;
   msv_fp32_t test_q;
-  msv_fp32_t dicc_q;
-  msv_fp32_t diss_q;
   msv_fp32_t di_new_q;
   logic pair_close;
 
@@ -118,15 +118,23 @@ module msv_dcvec_lane
   msv_fp32_t undo_s_q[2];
   msv_fp32_t undo_ui_q;
   msv_fp32_t undo_uj_q;
+  logic undo_slot;
+  logic undo_hit;
+  logic [POS_W-1:0] undo_pos;
+  dc_rot_t undo_rot;
 
   // Merge multiply tags, stage s is s + 1 cycles after the issue
   logic mm_valid_q[MM_TAG_STAGES];
-  logic mm_col_valid_q[MM_TAG_STAGES];
+  logic mm_right_col_q[MM_TAG_STAGES];
+  logic mm_right_row_q[MM_TAG_STAGES];
   logic [POS_W-1:0] mm_row_q[MM_TAG_STAGES];
   logic [POS_W-1:0] mm_col_q[MM_TAG_STAGES];
   msv_fp32_t mm_even_q;
+  msv_fp32_t mm_right_even_q;
+  msv_fp32_t mm_right_sum_q;
   logic mm_row_done_q[2];
-  logic [POS_W-1:0] mm_done_row_q[2];
+  logic mm_right_done_q[3];
+  logic [POS_W-1:0] mm_done_row_q[3];
 
   // RAM ports
   logic q_wr_en;
@@ -147,14 +155,17 @@ module msv_dcvec_lane
   // Sort
   logic sort_before;
   logic perm_hit;
-  logic [KIDX_W-1:0] perm_lane;
+  logic perm_found;
+  msv_fp32_t perm_pole;
+  msv_fp32_t perm_z;
+  logic [KIDX_W-1:0] scan_lane;
 
   // Merge multiply issue
   logic mm_issue;
   logic [POS_W-1:0] mm_row;
   logic [POS_W-1:0] mm_col;
-  logic [KIDX_W-1:0] mm_col_lane;
-  logic mm_col_valid;
+  logic mm_right_col;
+  logic mm_right_row;
 
   msv_dc_geom u_geom (
       .lane  (lane),
@@ -220,13 +231,40 @@ module msv_dcvec_lane
     role_right = live_q && has_i && has_j && (pair_j == offset);
   end
 
-  // Merge multiply position, row rho_m and child column c
+  // Rotation of the current undo group
+  //
+  // A group of tree step t holds at most one rotation of that step, at the left
+  // position of its pair, so an OR over the group's left half picks it out. A
+  // rotation holds both multipliers and writes U for two cycles, so the groups
+  // issue every other sub-step.
   always_comb begin
-    mm_issue = (ctrl.phase == PH_MMUL) && (ctrl.step < (block * block) >> 1);
+    logic [K_W-1:0] group_base;
+    logic [K_W-1:0] half_start;
+    group_base = K_W'(ctrl.sub >> 1) << (ctrl.tree + LEVEL_W'(1));
+    half_start = group_base + (K_W'(1) << ctrl.tree);
+    undo_slot  = !ctrl.sub[0] && (ctrl.sub < (block >> ctrl.tree));
+    undo_hit   = 1'b0;
+    undo_pos   = '0;
+    undo_rot   = '0;
+    for (int position = 0; position < K_MAX; position++) begin
+      if ((K_W'(position) >= group_base) && (K_W'(position) < half_start) &&
+          rotation[KIDX_W'(base) | KIDX_W'(position)].valid &&
+          (rotation[KIDX_W'(base) | KIDX_W'(position)].tree == ctrl.tree)) begin
+        undo_hit = 1'b1;
+        undo_pos = undo_pos | POS_W'(position);
+        undo_rot = undo_rot | rotation[KIDX_W'(base)|KIDX_W'(position)];
+      end
+    end
+  end
+
+  // Merge multiply row and child column, for row r of the left child and row
+  // H + r of the right child at once
+  always_comb begin
+    mm_issue = (ctrl.phase == PH_MMUL) && (ctrl.step < (block * block) >> 2);
     mm_row = POS_W'(ctrl.step >> (ctrl.level - LEVEL_W'(1)));
     mm_col = POS_W'(ctrl.step & ((block >> 1) - STEP_W'(1)));
-    mm_col_lane = KIDX_W'(base) + ((K_W'(mm_row) < half) ? '0 : KIDX_W'(half)) + KIDX_W'(mm_col);
-    mm_col_valid = (K_W'(mm_row) < size) && ((K_W'(mm_row) < half) || (half + K_W'(mm_col) < size));
+    mm_right_col = half + K_W'(mm_col) < size;
+    mm_right_row = half + K_W'(mm_row) < size;
   end
 
   // The step numbers chain the operator latencies (2 for add and multiply, 8
@@ -255,11 +293,11 @@ module msv_dcvec_lane
 
       // Tolerance
       PH_TOL: begin
-        if (ctrl.step == block) begin
+        if (ctrl.step == STEP_W'(0)) begin
           mul_op[0] = op_add(rho_own, zmax_q);
           mul_op[1] = op_add(rho_own, z_q);
         end
-        if (ctrl.step == block + STEP_W'(2)) begin
+        if (ctrl.step == STEP_W'(2)) begin
           mul_op[0] = op_add(FP_TOL_C, fp32_maxabs(dmax_q, mul_res[0]));
         end
       end
@@ -284,21 +322,23 @@ module msv_dcvec_lane
               mul_op[1] = op_add(weight_z[bus_index(KIDX_W'(pair_i_q))], recip_res);
             end
             STEP_W'(22): begin
-              mul_op[0] = op_add(gap_q, mul_res[0]);
-              mul_op[1] = op_add(mul_res[0], mul_res[0]);
+              mul_op[0] = op_add(mul_res[0], mul_res[0]);
+              mul_op[1] = op_add(mul_res[1], mul_res[1]);
             end
-            STEP_W'(23): mul_op[0] = op_add(s_q, s_q);
+            STEP_W'(23): mul_op[0] = op_add(gap_q, c_q);
             STEP_W'(24): begin
-              mul_op[0] = op_add(mul_res[0], s_q);
-              mul_op[1] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[1]);
+              mul_op[0] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[0]);
+              mul_op[1] = op_add(pole[bus_index(KIDX_W'(pair_j_q))], mul_res[1]);
             end
             STEP_W'(25): begin
-              mul_op[0] = op_add(pole[bus_index(KIDX_W'(pair_j_q))], mul_res[0]);
-              mul_op[1] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[0]);
+              mul_op[0] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], ss_q);
+              mul_op[1] = op_add(pole[bus_index(KIDX_W'(pair_j_q))], cc_q);
             end
-            STEP_W'(26): mul_op[0] = op_add(pole[bus_index(KIDX_W'(pair_j_q))], cc_q);
-            STEP_W'(27): add_op[0] = op_add(dicc_q, mul_res[0]);
-            STEP_W'(28): add_op[1] = op_add(diss_q, mul_res[0]);
+            STEP_W'(26): begin
+              mul_op[0] = op_add(gap_c_q, s_q);
+              add_op[0] = op_add(mul_res[0], mul_res[1]);
+            end
+            STEP_W'(27): add_op[1] = op_add(mul_res[0], mul_res[1]);
             default: ;
           endcase
         end
@@ -376,21 +416,21 @@ module msv_dcvec_lane
       // Merge multiply
       PH_MMUL: begin
         if (mm_valid_q[0]) begin
-          mul_op[0] = op_add(
-            q_rd_data[KIDX_W'(base) + ((K_W'(mm_row_q[0]) < half) ? '0 : KIDX_W'(half)) +
-                                       KIDX_W'(mm_col_q[0])],
-            u_rd_a
-          );
+          mul_op[0] = op_add(q_rd_data[KIDX_W'(base)+KIDX_W'(mm_col_q[0])], u_rd_a);
+          mul_op[1] = op_add(q_rd_data[KIDX_W'(base)+KIDX_W'(half)+KIDX_W'(mm_col_q[0])], u_rd_b);
         end
         if (mm_valid_q[2]) begin
-          add_op[0] = op_add(
-            (mm_col_q[2] < POS_W'(2)) ? FP32_ZERO : add_res[0],
-            mm_col_valid_q[2] ? mul_res[0] : FP32_ZERO
+          add_op[0] = op_add((mm_col_q[2] < POS_W'(2)) ? FP32_ZERO : add_res[0], mul_res[0]);
+          add_op[2] = op_add(
+            (mm_col_q[2] < POS_W'(2)) ? FP32_ZERO : add_res[2],
+            mm_right_col_q[2] ? mul_res[1] : FP32_ZERO
           );
         end
         if (mm_valid_q[4] && (K_W'(mm_col_q[4]) == half - K_W'(1))) begin
           add_op[1] = (half > K_W'(1)) ? op_add(mm_even_q, add_res[0]) :
               op_add(add_res[0], FP32_ZERO);
+          add_op[3] = (half > K_W'(1)) ? op_add(mm_right_even_q, add_res[2]) :
+              op_add(add_res[2], FP32_ZERO);
         end
       end
 
@@ -441,13 +481,20 @@ module msv_dcvec_lane
       end
       PH_MMUL: begin
         if (mm_issue && merged) begin
-          q_rd_en   = 1'b1;
-          q_rd_addr = {q_bank_q, KIDX_W'(base) + KIDX_W'(mm_row)};
+          q_rd_en = 1'b1;
+          q_rd_addr = {
+            q_bank_q, KIDX_W'(base) + ((K_W'(offset) < half) ? '0 : KIDX_W'(half)) + KIDX_W'(mm_row)
+          };
         end
         if (mm_row_done_q[1] && active) begin
           q_wr_en   = 1'b1;
           q_wr_addr = {!q_bank_q, KIDX_W'(base) + KIDX_W'(mm_done_row_q[1])};
           q_wr_data = add_res[1];
+        end
+        if (mm_right_done_q[2] && active) begin
+          q_wr_en   = 1'b1;
+          q_wr_addr = {!q_bank_q, KIDX_W'(base) + KIDX_W'(half) + KIDX_W'(mm_done_row_q[2])};
+          q_wr_data = mm_right_sum_q;
         end
       end
       PH_OUT: begin
@@ -505,14 +552,10 @@ module msv_dcvec_lane
         end
       end
       PH_UNDO: begin
-        if ((ctrl.sub < block) && rotation[bus_index(
-                KIDX_W'(ctrl.sub)
-            )].valid && (rotation[bus_index(
-                KIDX_W'(ctrl.sub)
-            )].tree == ctrl.tree) && active) begin
+        if (undo_slot && undo_hit && active) begin
           u_rd_en     = 1'b1;
-          u_rd_addr_a = KIDX_W'(ctrl.sub);
-          u_rd_addr_b = KIDX_W'(rotation[bus_index(KIDX_W'(ctrl.sub))].partner);
+          u_rd_addr_a = KIDX_W'(undo_pos);
+          u_rd_addr_b = KIDX_W'(undo_rot.partner);
         end
         if (undo_valid_q[4]) begin
           u_wr_en   = 1'b1;
@@ -528,7 +571,8 @@ module msv_dcvec_lane
       PH_MMUL: begin
         if (mm_issue && active) begin
           u_rd_en     = 1'b1;
-          u_rd_addr_a = KIDX_W'(rank[mm_col_lane]);
+          u_rd_addr_a = KIDX_W'(rank[KIDX_W'(base)+KIDX_W'(mm_col)]);
+          u_rd_addr_b = KIDX_W'(rank[KIDX_W'(base)+KIDX_W'(half)+KIDX_W'(mm_col)]);
         end
       end
       default: ;
@@ -566,7 +610,6 @@ module msv_dcvec_lane
     logic [KIDX_W-1:0] sort_base;
     logic [STEP_W-1:0] sort_len;
     logic [POS_W-1:0] me;
-    logic [STEP_W-1:0] perm_step;
     msv_fp32_t other;
     sort_base = (ctrl.phase == PH_OUT) ? '0 : KIDX_W'(base);
     sort_len = (ctrl.phase == PH_OUT) ? STEP_W'(ctrl.k) : STEP_W'(size);
@@ -574,11 +617,24 @@ module msv_dcvec_lane
     other = lam[sort_base|KIDX_W'(ctrl.step)];
     sort_before = (ctrl.step < sort_len) &&
         (fp32_lt(other, lam_q) || ((ctrl.step < STEP_W'(me)) && !fp32_lt(lam_q, other)));
-    perm_step = ctrl.step - block - STEP_W'(1);
-    perm_lane = bus_index(KIDX_W'(perm_step));
-    perm_hit = (ctrl.phase == PH_SORT) && (ctrl.step > block) && (ctrl.step <= block << 1) &&
-        active && (perm_step < STEP_W'(size)) && (rank[perm_lane] == offset);
   end
+
+  // Source lane of this position, ranks are distinct so at most one matches
+  always_comb begin
+    perm_found = 1'b0;
+    perm_pole  = FP32_ZERO;
+    perm_z     = FP32_ZERO;
+    for (int source = 0; source < K_MAX; source++) begin
+      if ((K_W'(source) < size) && (rank[KIDX_W'(base)|KIDX_W'(source)] == offset)) begin
+        perm_found = 1'b1;
+        perm_pole  = perm_pole | lam[KIDX_W'(base)|KIDX_W'(source)];
+        perm_z     = perm_z | z_source[KIDX_W'(base)|KIDX_W'(source)];
+      end
+    end
+    perm_hit = (ctrl.phase == PH_SORT) && (ctrl.step == block) && active && perm_found;
+  end
+
+  assign scan_lane  = bus_index(KIDX_W'(ctrl.step - STEP_W'(2)));
 
   // Close-pole test of the pair
   assign pair_close = !fp32_is_nan(test_q) && fp32_le(fp32_abs(test_q), tol_q);
@@ -586,19 +642,20 @@ module msv_dcvec_lane
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_bank_q      <= 1'b0;
-      live_q        <= 1'b0;
-      rot_q         <= '0;
-      undo_valid_q  <= '0;
-      role_left_q   <= 1'b0;
-      role_right_q  <= 1'b0;
-      mm_row_done_q <= '{default: 1'b0};
+      q_bank_q        <= 1'b0;
+      live_q          <= 1'b0;
+      rot_q           <= '0;
+      undo_valid_q    <= '0;
+      role_left_q     <= 1'b0;
+      role_right_q    <= 1'b0;
+      mm_row_done_q   <= '{default: 1'b0};
+      mm_right_done_q <= '{default: 1'b0};
       for (int stage = 0; stage < MM_TAG_STAGES; stage++) mm_valid_q[stage] <= 1'b0;
     end else begin
       if (start) q_bank_q <= 1'b0;
       if ((ctrl.phase == PH_MMUL) && ctrl.last && merged) q_bank_q <= !q_bank_q;
 
-      if ((ctrl.phase == PH_TOL) && (ctrl.step == block + STEP_W'(4))) begin
+      if ((ctrl.phase == PH_TOL) && (ctrl.step == STEP_W'(4))) begin
         live_q <= active && fp32_lt(mul_res[0], fp32_abs(rz_q));
         rot_q  <= '0;
       end
@@ -608,7 +665,7 @@ module msv_dcvec_lane
           role_left_q  <= role_left;
           role_right_q <= role_right;
         end
-        if ((ctrl.sub == STEP_W'(30)) && role_left_q && pair_close) begin
+        if ((ctrl.sub == STEP_W'(29)) && role_left_q && pair_close) begin
           live_q <= 1'b0;
           rot_q  <= '{valid: 1'b1, tree: ctrl.tree, partner: pair_j_q, c: c_q, s: s_q};
         end
@@ -623,8 +680,12 @@ module msv_dcvec_lane
       mm_valid_q[0] <= mm_issue && active;
       for (int stage = 1; stage < MM_TAG_STAGES; stage++) mm_valid_q[stage] <= mm_valid_q[stage-1];
       mm_row_done_q[0] <= (ctrl.phase == PH_MMUL) && mm_valid_q[4] &&
-                          (K_W'(mm_col_q[4]) == half - K_W'(1)) && (K_W'(mm_row_q[4]) < size);
+                          (K_W'(mm_col_q[4]) == half - K_W'(1));
       mm_row_done_q[1] <= mm_row_done_q[0];
+      mm_right_done_q[0] <= (ctrl.phase == PH_MMUL) && mm_valid_q[4] &&
+                            (K_W'(mm_col_q[4]) == half - K_W'(1)) && mm_right_row_q[4];
+      mm_right_done_q[1] <= mm_right_done_q[0];
+      mm_right_done_q[2] <= mm_right_done_q[1];
     end
   end
 
@@ -644,22 +705,19 @@ module msv_dcvec_lane
     end
     if ((ctrl.phase == PH_SORT) && (ctrl.step == STEP_W'(1))) z_source_q <= q_rd;
     if (perm_hit) begin
-      pole_q <= lam[perm_lane];
-      z_q    <= z_source[perm_lane];
+      pole_q <= perm_pole;
+      z_q    <= perm_z;
     end
 
-    // Tolerance
+    // Tolerance maxima over the lanes while the ranks settle, order is free
+    if ((ctrl.phase == PH_SORT) && (ctrl.step >= STEP_W'(2)) &&
+        (ctrl.step < STEP_W'(size) + STEP_W'(2))) begin
+      dmax_q <= fp32_maxabs((ctrl.step == STEP_W'(2)) ? FP32_ZERO : dmax_q, lam[scan_lane]);
+      zmax_q <= fp32_maxabs((ctrl.step == STEP_W'(2)) ? FP32_ZERO : zmax_q, z_source[scan_lane]);
+    end
     if (ctrl.phase == PH_TOL) begin
-      if (ctrl.step < STEP_W'(size)) begin
-        dmax_q <= fp32_maxabs(
-            (ctrl.step == STEP_W'(0)) ? FP32_ZERO : dmax_q, pole[bus_index(KIDX_W'(ctrl.step))]
-        );
-        zmax_q <= fp32_maxabs(
-            (ctrl.step == STEP_W'(0)) ? FP32_ZERO : zmax_q, weight_z[bus_index(KIDX_W'(ctrl.step))]
-        );
-      end
-      if (ctrl.step == block + STEP_W'(2)) rz_q <= mul_res[1];
-      if (ctrl.step == block + STEP_W'(4)) tol_q <= mul_res[0];
+      if (ctrl.step == STEP_W'(2)) rz_q <= mul_res[1];
+      if (ctrl.step == STEP_W'(4)) tol_q <= mul_res[0];
     end
 
     // Close-pole tree
@@ -675,14 +733,16 @@ module msv_dcvec_lane
           c_q <= mul_res[0];
           s_q <= mul_res[1];
         end
-        STEP_W'(24): cc_q <= mul_res[1];
-        STEP_W'(26): begin
-          test_q <= mul_res[0];
-          dicc_q <= mul_res[1];
+        STEP_W'(24): begin
+          cc_q <= mul_res[0];
+          ss_q <= mul_res[1];
         end
-        STEP_W'(27): diss_q <= mul_res[1];
-        STEP_W'(29): di_new_q <= add_res[0];
-        STEP_W'(30): begin
+        STEP_W'(25): gap_c_q <= mul_res[0];
+        STEP_W'(28): begin
+          test_q   <= mul_res[0];
+          di_new_q <= add_res[0];
+        end
+        STEP_W'(29): begin
           if (pair_close) begin
             if (role_left_q) begin
               pole_q <= di_new_q;
@@ -701,13 +761,11 @@ module msv_dcvec_lane
     // Rank-one vector
     if (ctrl.phase == PH_ZHAT) begin
       if (ctrl.step == block + STEP_W'(12)) prod_even_q <= mul_res[0];
-      if ((ctrl.step == block + STEP_W'(31)) && active && live_q) begin
-        zh_q <= {z_q[31], sqrt_res[30:0]};
-      end
     end
 
     // Eigenvectors and the new eigenvalue
     if (ctrl.phase == PH_VEC) begin
+      if ((ctrl.step == STEP_W'(3)) && active && live_q) zh_q <= {z_q[31], sqrt_res[30:0]};
       if ((ctrl.step == STEP_W'(2)) && active) lam_q <= live_q ? add_res[3] : pole_q;
       if (ctrl.step == block + STEP_W'(14)) norm_even_q <= add_res[2];
       if (ctrl.step == block + STEP_W'(33)) inv_q <= recip_res;
@@ -715,10 +773,10 @@ module msv_dcvec_lane
 
     // Rotation undo data
     if (ctrl.phase == PH_UNDO) begin
-      undo_i_q[0] <= POS_W'(ctrl.sub);
-      undo_j_q[0] <= rotation[bus_index(KIDX_W'(ctrl.sub))].partner;
-      undo_c_q[0] <= rotation[bus_index(KIDX_W'(ctrl.sub))].c;
-      undo_s_q[0] <= rotation[bus_index(KIDX_W'(ctrl.sub))].s;
+      undo_i_q[0] <= undo_pos;
+      undo_j_q[0] <= undo_rot.partner;
+      undo_c_q[0] <= undo_rot.c;
+      undo_s_q[0] <= undo_rot.s;
     end
     for (int stage = 1; stage < UNDO_STAGES; stage++) begin
       undo_i_q[stage] <= undo_i_q[stage-1];
@@ -736,15 +794,22 @@ module msv_dcvec_lane
     // Merge multiply tags
     mm_row_q[0]       <= mm_row;
     mm_col_q[0]       <= mm_col;
-    mm_col_valid_q[0] <= mm_col_valid;
+    mm_right_col_q[0] <= mm_right_col;
+    mm_right_row_q[0] <= mm_right_row;
     for (int stage = 1; stage < MM_TAG_STAGES; stage++) begin
       mm_row_q[stage]       <= mm_row_q[stage-1];
       mm_col_q[stage]       <= mm_col_q[stage-1];
-      mm_col_valid_q[stage] <= mm_col_valid_q[stage-1];
+      mm_right_col_q[stage] <= mm_right_col_q[stage-1];
+      mm_right_row_q[stage] <= mm_right_row_q[stage-1];
     end
-    if (mm_valid_q[4] && (K_W'(mm_col_q[4]) == half - K_W'(2))) mm_even_q <= add_res[0];
+    if (mm_valid_q[4] && (K_W'(mm_col_q[4]) == half - K_W'(2))) begin
+      mm_even_q       <= add_res[0];
+      mm_right_even_q <= add_res[2];
+    end
+    if (mm_right_done_q[1]) mm_right_sum_q <= add_res[3];
     mm_done_row_q[0] <= mm_row_q[4];
     mm_done_row_q[1] <= mm_done_row_q[0];
+    mm_done_row_q[2] <= mm_done_row_q[1];
   end
 
 endmodule

@@ -1,0 +1,104 @@
+// Merge lane checker: single sources and single writes of the overlapped passes
+module msv_dcvec_lane_chk
+  import msv_pkg::*;
+  import msv_dc_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input dc_ctrl_t             ctrl,
+    input logic     [  K_W-1:0] base,
+    input logic     [POS_W-1:0] offset,
+    input logic     [  K_W-1:0] size,
+    input logic                 active,
+    input logic     [POS_W-1:0] rank        [K_MAX],
+    input dc_rot_t              rotation    [K_MAX],
+    input logic                 undo_slot,
+    input logic                 undo_hit,
+    input logic     [POS_W-1:0] undo_pos,
+    input logic                 perm_hit,
+    input logic                 q_row_done,
+    input logic                 q_right_done,
+    input logic                 u_write_i,
+    input logic                 u_write_j
+);
+
+  logic [K_MAX-1:0] rank_match;
+  logic [K_MAX-1:0] undo_match;
+  logic unused_fields;
+
+  assign unused_fields = ^{ctrl.k, ctrl.last, base};
+
+  // Lanes of the block that hold this position's rank
+  always_comb begin
+    rank_match = '0;
+    for (int source = 0; source < K_MAX; source++) begin
+      rank_match[source] = (K_W'(source) < size) && (rank[KIDX_W'(base)|KIDX_W'(source)] == offset);
+    end
+  end
+
+  // Rotations of the current tree step in the current undo group
+  always_comb begin
+    logic [K_W-1:0] group_base;
+    group_base = K_W'(ctrl.sub >> 1) << (ctrl.tree + LEVEL_W'(1));
+    undo_match = '0;
+    for (int position = 0; position < K_MAX; position++) begin
+      undo_match[position] = (K_W'(position) >= group_base) &&
+          (K_W'(position) < group_base + (K_W'(1) << ctrl.tree)) &&
+          rotation[KIDX_W'(base)|KIDX_W'(position)].valid &&
+          (rotation[KIDX_W'(base)|KIDX_W'(position)].tree == ctrl.tree);
+    end
+  end
+
+  // The one-cycle permutation needs exactly one source lane
+  a_sort_source_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_SORT) && (ctrl.step == STEP_W'(1) << ctrl.level) && active |->
+      $onehot(
+      rank_match
+  ) && perm_hit)
+  else $error("%m: position %0d has source lanes %b", offset, rank_match);
+
+  // The OR select of the undo needs at most one rotation per group
+  a_undo_group_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_UNDO) && undo_slot && active |-> $onehot0(
+      undo_match
+  ))
+  else $error("%m: undo group at tree step %0d has rotations %b", ctrl.tree, undo_match);
+
+  a_undo_pos_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_UNDO) && undo_slot && undo_hit && active |->
+      undo_match[undo_pos])
+  else $error("%m: undo picked position %0d", undo_pos);
+
+  // Q and U have one write port each
+  a_q_write_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(q_row_done && q_right_done))
+  else $error("%m: two merge multiply rows written in one cycle");
+
+  a_u_write_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(u_write_i && u_write_j))
+  else $error("%m: two undo rows written in one cycle");
+
+endmodule
+
+bind msv_dcvec_lane msv_dcvec_lane_chk u_dcvec_lane_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ctrl        (ctrl),
+    .base        (base),
+    .offset      (offset),
+    .size        (size),
+    .active      (active),
+    .rank        (rank),
+    .rotation    (rotation),
+    .undo_slot   (undo_slot),
+    .undo_hit    (undo_hit),
+    .undo_pos    (undo_pos),
+    .perm_hit    (perm_hit),
+    .q_row_done  (mm_row_done_q[1]),
+    .q_right_done(mm_right_done_q[2]),
+    .u_write_i   (undo_valid_q[4]),
+    .u_write_j   (undo_valid_q[5])
+);
