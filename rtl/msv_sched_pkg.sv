@@ -50,8 +50,7 @@ package msv_sched_pkg;
     for (int unsigned level = 1; level <= 6; level++) begin
       block = 1 << level;
       if (level <= levels) begin
-        cycles += 8 * block + 140 + 44 * level + level * block + iters * (block + 52) +
-                  ((block * block) >> 1);
+        cycles += 8 * block + 117 + 35 * level + iters * (block + 52) + ((block * block) >> 2);
       end
     end
     return cycles;
@@ -76,7 +75,7 @@ package msv_sched_pkg;
     if (k + 1 > period) period = k + 1;
     out_start = first + (k - 1) * period;
     if (sorted + 17 + t > out_start) out_start = sorted + 17 + t;
-    return out_start + k * t + 3;
+    return out_start + t * ((k + 3) >> 2) + 4;
   endfunction
 
   // Stage 5, msv_ubuild

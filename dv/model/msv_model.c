@@ -65,7 +65,7 @@ static int lat_dc(int k, int iters) {
   int cycles = 3 * k + 10;
   for (int level = 1; level <= clog2_small(k); level++) {
     int block = 1 << level;
-    cycles += 8 * block + 140 + 44 * level + level * block + iters * (block + 52) + block * block / 2;
+    cycles += 8 * block + 117 + 35 * level + iters * (block + 52) + block * block / 4;
   }
   return cycles;
 }
@@ -87,13 +87,16 @@ static int lat_back(int k, int t) {
   if (sorted + 17 + t > out_start) {
     out_start = sorted + 17 + t;
   }
-  return out_start + k * t + 3;
+  return out_start + t * ((k + 3) >> 2) + 4;
 }
 
 static int lat_ub(int m, int k, int t) {
-  (void)k;
-  return m * t + (m + 1) / 2 + CHBUF_RD_LAT + LAT_I2F + LAT_CMAC + clog2_small(build_k_max) * LAT_ADD +
-         LAT_MUL + LAT_F2I + 7;
+  int rows = (m + 3) & ~3;
+  int group_log2 = (k > build_k_max / 2) ? 0 : (k > build_k_max / 4) ? 1 : 2;
+  int passes = (t + (1 << group_log2) - 1) >> group_log2;
+  int last_groups = t - ((passes - 1) << group_log2);
+  return passes * rows + last_groups * (rows >> 2) + CHBUF_RD_LAT + LAT_I2F + LAT_CMAC +
+         clog2_small(build_k_max) * LAT_ADD + LAT_MUL + LAT_F2I + 4;
 }
 
 int msv_model_latency(int m, int k, int t, int iters, int stage) {

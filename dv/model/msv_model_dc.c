@@ -343,7 +343,7 @@ static int merge_block(merge_t *mg, uint32_t *lam, uint32_t q[][MSV_MODEL_K_MAX]
         eta = msv_fp_div(msv_fp_neg(e.f), e.fp);
       }
       tn = msv_fp_add(tau, eta);
-      if (!msv_fp_is_nan(tn) && msv_fp_lt(lo[p], tn) && msv_fp_lt(tn, hi[p])) {
+      if (!msv_fp_is_nan(tn) && !msv_fp_is_zero(tn) && fp_le(lo[p], tn) && fp_le(tn, hi[p])) {
         mg->tau[p] = tn;
       } else {
         mg->tau[p] = msv_fp_mul(msv_fp_add(lo[p], hi[p]), FP_HALF);

@@ -18,7 +18,7 @@ MODEL_VERILATOR_FLAGS := -CFLAGS "-O2 -ffp-contract=off -fno-math-errno -I$(absp
   +incdir+$(MODEL_DIR)
 
 .PHONY: model-lib model-test model-test-fp model-test-dpi model-test-stages model-test-listing \
-  model-test-dc-bounds accuracy $(addprefix model-test-dpi-,$(MODEL_DPI_BUILDS))
+  model-test-dc-bounds model-test-dc-probe accuracy
 
 model-lib: $(MODEL_LIB)
 
@@ -37,6 +37,8 @@ MODEL_DPI_DEFINES_default :=
 MODEL_DPI_DEFINES_mid := +define+MSV_M_MAX=64 +define+MSV_K_MAX=16
 MODEL_DPI_DEFINES_small := +define+MSV_M_MAX=32 +define+MSV_K_MAX=8
 
+.PHONY: $(addprefix model-test-dpi-,$(MODEL_DPI_BUILDS))
+
 # Keep the binaries, which make would otherwise delete as intermediate files
 .PRECIOUS: $(MODEL_BUILD)/dpi_%/tb_model_dpi
 
@@ -50,7 +52,7 @@ $(MODEL_BUILD)/dpi_%/tb_model_dpi: $(MODEL_DIR)/tests/tb_model_dpi.sv $(MODEL_DI
 
 model-test-dpi: $(addprefix model-test-dpi-,$(MODEL_DPI_BUILDS))
 
-model-test-dpi-%: $(MODEL_BUILD)/dpi_%/tb_model_dpi
+$(addprefix model-test-dpi-,$(MODEL_DPI_BUILDS)): model-test-dpi-%: $(MODEL_BUILD)/dpi_%/tb_model_dpi
 	$(MODEL_BUILD)/dpi_$*/tb_model_dpi
 
 model-test-stages: $(MODEL_LIB)
@@ -61,6 +63,11 @@ model-test-listing: $(MODEL_LIB)
 
 model-test-dc-bounds: $(MODEL_LIB)
 	$(MODEL_PYTHON) $(MODEL_DIR)/tests/test_model.py --group dc-bounds $(MODEL_LIB)
+
+# Fails at iters = 10 on roots very close to their pole (doc/verification.rst, "Known issues"),
+# so it stays out of model-test
+model-test-dc-probe: $(MODEL_LIB)
+	$(MODEL_PYTHON) $(MODEL_DIR)/tests/test_dc_probe.py $(MODEL_LIB)
 
 accuracy: $(MODEL_LIB)
 	$(MODEL_PYTHON) dv/accuracy/accuracy.py $(MODEL_LIB)

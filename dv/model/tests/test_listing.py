@@ -29,6 +29,13 @@ TWO = F(2.0)
 FOUR = F(4.0)
 TOL_C = F(2.0 ** -20)
 
+# Graded K = 14 T in which a level-3 root lies 2.6e-5 above its pole (weight 5e-5,
+# gap 5e6), so the lane bisects from the midpoint before its first accepted step
+GRADED_K14_DIAGONAL = [0x402BF776, 0x47EA1262, 0x414471B1, 0x45130A3D, 0x43C3820D, 0x4C791972, 0x4A5BC5A8,
+                       0x41CA7D1D, 0x4A4B7768, 0x4555C450, 0x40DAFA44, 0x4B38D0D4, 0x4AF26182, 0x43096CEB]
+GRADED_K14_OFF = [0x410200ED, 0x42CB47D2, 0x3D437B69, 0x4272032C, 0x466B7A82, 0x4A30800A, 0x413EAB02,
+                  0x3FCBE66B, 0x42A72033, 0x416F372B, 0x429A20D1, 0x4A329E07, 0x41A545E4]
+
 
 def flush(value):
     value = F(value)
@@ -358,7 +365,7 @@ def divide_and_conquer(k, iters, d_in, e_in):
                     if np.isnan(eta) or is_zero(eta) or np.signbit(eta) == np.signbit(f):
                         eta = div(neg(f), fp)
                     tn = add(tau, eta)
-                    if not np.isnan(tn) and lt(lo, tn) and lt(tn, hi):
+                    if not np.isnan(tn) and not is_zero(tn) and le(lo, tn) and le(tn, hi):
                         tau = tn
                     else:
                         tau = mul(add(lo, hi), HALF)
@@ -598,6 +605,19 @@ def main():
         lam_words, qd_words, ndefl = model.dc(k, 10, tdiag, toff)
         lam, qd, ndefl_listing = divide_and_conquer(k, 10, floats(tdiag), floats(toff))
         check(ndefl > 0 and ndefl == ndefl_listing, f"{name}: stage 3 ndefl {ndefl} and {ndefl_listing}")
+        check(np.array_equal(lam_words, words(lam)), f"{name}: stage 3 Λ")
+        check(np.array_equal(qd_words, qd.view(np.uint32).reshape(-1)), f"{name}: stage 3 Q_D")
+
+    # Secular iterations whose step lands on a bracket end (K = 2) or rounds to tau = 0 (K = 14)
+    directed = [("directed T K=2", [0x4E6AAC4F, 0x4F1CB01B], [0x4DE6F9D3]),
+                ("directed graded T K=14", GRADED_K14_DIAGONAL, GRADED_K14_OFF)]
+    for name, diagonal, off in directed:
+        tdiag = np.array(diagonal, dtype=np.uint32)
+        toff = np.array(off, dtype=np.uint32)
+        k = len(diagonal)
+        lam_words, qd_words, ndefl = model.dc(k, 10, tdiag, toff)
+        lam, qd, ndefl_listing = divide_and_conquer(k, 10, floats(tdiag), floats(toff))
+        check(ndefl == ndefl_listing, f"{name}: stage 3 ndefl {ndefl} and {ndefl_listing}")
         check(np.array_equal(lam_words, words(lam)), f"{name}: stage 3 Λ")
         check(np.array_equal(qd_words, qd.view(np.uint32).reshape(-1)), f"{name}: stage 3 Q_D")
 

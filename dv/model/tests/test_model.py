@@ -174,7 +174,7 @@ def check_stages(model, tally, h, iters, name, trunc_frac=0, accurate=True):
 
 
 def check_dc_directed(model, tally):
-    """A 2 x 2 T whose smaller root the listing's iteration loses at iters = 10."""
+    """A 2 x 2 T whose smaller root lands on an end of its bracket before iters = 10 are done."""
     tdiag = np.array([0x4E6AAC4F, 0x4F1CB01B], dtype=np.uint32)
     toff = np.array([0x4DE6F9D3], dtype=np.uint32)
     tmat = tridiagonal(2, tdiag, toff)
@@ -182,6 +182,40 @@ def check_dc_directed(model, tally):
     lam_words, qd_words, _ = model.dc(2, 10, tdiag, toff)
     error = np.max(np.abs(words_to_float(lam_words) - exact)) / np.max(np.abs(exact))
     tally.check(error < TOLERANCE, f"directed D&C K=2: eigenvalue error {error:.2e}", group=DC_BOUNDS)
+
+
+def check_u_int16_directed(model, tally):
+    """Corners of the block-scaled int16 format, with values worked out by hand from the format rules."""
+    h = np.array([[32767 + 1j, 3, 100 + 50j, 3],
+                  [4 - 1j, 2, 100 + 50j, -2],
+                  [5, 2, 100 + 50j, 1],
+                  [-7 + 2j, 2, 100 + 50j, 0]])
+    v = np.zeros((4, 4), dtype=complex)
+    v[0, 0], v[1, 0] = 1.0, 0.25
+    v[3, 2] = 1.0
+    v[2, 1] = 1.0
+    v_words = np.zeros(32, dtype=np.uint32)
+    v_words[0::2] = v.T.reshape(-1).real.astype(np.float32).view(np.uint32)
+    v_words[1::2] = v.T.reshape(-1).imag.astype(np.float32).view(np.uint32)
+    inv_words = np.array([2.0 ** -16, 0.0, 2.0 ** -120, 2.0 ** -16], dtype=np.float32).view(np.uint32)
+    q_words, shifts = model.ub(h, 4, v_words, inv_words, u_int16=1)
+    q = q_words.view(np.int32).reshape(4, 4, 2)
+
+    # Column 0 peaks at 32767.75 x 2^-16 (exponent field 125), so s = 16, that row
+    # saturates, and 4.5, 5.5 and -6.5 round to even
+    tally.check(shifts[0] == 16, f"int16 directed: column 0 shift {shifts[0]}, want 16")
+    tally.check(list(q[0, :, 0]) == [32767, 4, 6, -6] and list(q[0, :, 1]) == [1, -1, 0, 2],
+                f"int16 directed: column 0 samples {q[0].tolist()}")
+
+    # Column 1 is truncated (1/σ = 0), column 3 has a zero V column
+    for column in (1, 3):
+        tally.check(shifts[column] == 0 and not np.any(q[column]),
+                    f"int16 directed: zero column {column} shift {shifts[column]} samples {q[column].tolist()}")
+
+    # Column 2 peaks at 3 x 2^-120 (exponent field 8), so 141 - 8 = 133 clamps to 127
+    tally.check(shifts[2] == 127, f"int16 directed: column 2 shift {shifts[2]}, want the clamp at 127")
+    tally.check(list(q[2, :, 0]) == [384, -256, 128, 0] and not np.any(q[2, :, 1]),
+                f"int16 directed: column 2 samples {q[2].tolist()}")
 
 
 def check_dc_clusters(model, tally, rng):
@@ -340,6 +374,7 @@ def main():
     print("random M=16 K=4 iters=1: residual bounds not checked, one iteration does not converge")
     check_stages(model, tally, random_channel(rng, 16, 4), 1, "random M=16 K=4 iters=1", accurate=False)
     check_dc_directed(model, tally)
+    check_u_int16_directed(model, tally)
     check_dc_clusters(model, tally, rng)
     check_sort_rule(model, tally)
     check_truncation(model, tally, rng)
