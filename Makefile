@@ -36,7 +36,11 @@ lint-slang-%: FORCE
 	$(SLANG) -q --top msv_top -f rtl/builds/msv_$*.f $(CHECKERS)
 
 # Elaboration
-elab: $(addprefix elab-,$(BUILDS))
+# The M_MAX 32 and 64 builds differ from the default one only in memory depths and
+# counter widths, and each full-width elaboration takes about 12 GB
+ELAB_BUILDS := default k8 k16
+
+elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 # The K_MAX = 32 builds are too large to flatten in the machine's memory, so they are
 # checked module by module; the flattened K_MAX 8 and 16 builds find loops across units

@@ -93,7 +93,7 @@ def main():
         if new_table:
             handle.write("# Deliberate test bugs: each row is one planted fault, applied to a copy of the RTL only.\n")
             handle.write("# id\tfile\tline\tclass\told text\tnew text\tcatching test\n")
-        start = sum(1 for line in open(TABLE) if line.startswith("M")) if not new_table else 0
+        start = max([int(line.split("\t")[0][1:]) for line in open(TABLE) if line.startswith("M")] or [0])
         for offset, (kind, path, number, old, new) in enumerate(rows):
             handle.write("M%02d\t%s\t%d\t%s\t%s\t%s\t-\n" % (start + offset + 1, path, number, kind, old, new))
     print("drew %d rows into %s" % (len(rows), TABLE))

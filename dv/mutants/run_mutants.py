@@ -11,7 +11,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
-BUILD_ERROR = re.compile(r"^%Error(?!.*Assertion)|error: |Error \d+ \(build\)", re.M)
+# The simulation ran if any of these appear; otherwise a failure is a build error
+RAN = re.compile(r"S i m u l a t i o n|Verilog \$stop|Verilog \$finish|Assertion failed|passed, \d+ failed")
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
 
@@ -36,7 +37,7 @@ def run_row(row, timeout):
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
-    for item in ("rtl", "dv", "Makefile", "syn", "sw", "formal"):
+    for item in ("rtl", "dv", "doc", "Makefile", "syn", "sw", "formal"):
         source = os.path.join(ROOT, item)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(copy, item), ignore=shutil.ignore_patterns("build"))
@@ -61,7 +62,7 @@ def run_row(row, timeout):
         return row, "survived (wall-clock time-out is no kill)", ""
     open(os.path.join(WORK, row["id"] + ".log"), "w").write(output)
     summary = SUMMARY.findall(output)
-    if code != 0 and not summary and BUILD_ERROR.search(output):
+    if code != 0 and not RAN.search(output):
         return row, "build error", output
     if code != 0 or (summary and int(summary[-1][1]) > 0):
         return row, "killed", output
@@ -72,9 +73,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--tests", default="", help="comma-separated catching tests to run, all by default")
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
     rows = [row for row in read_table() if row["test"] != "-"]
+    if args.tests:
+        rows = [row for row in rows if row["test"] in args.tests.split(",")]
     waived = {}
     waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
     if os.path.exists(waiver_file):
