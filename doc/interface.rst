@@ -748,6 +748,30 @@ and their releases are resolved against the corrected values.
 A slot strobe increments SLOT_COUNT and captures the timebase of that cycle
 in SLOT_TIME.
 
+Further rules
+-------------
+
+* A descriptor whose fetch returns a bus error, or that has a reserved bit
+  set, is not taken. It produces no record, DRING_HEAD does not advance and
+  the ring halts.
+* A ring whose DRING_SIZE or CRING_SIZE is below 2 never fetches. Each ring
+  has at most one descriptor fetch in flight.
+* An APB address with bits 1:0 not zero is unmapped and completes with
+  PSLVERR.
+* When U is requested, ``u_stride`` must be at least 8 × M bytes for FP32
+  and 4 × M bytes for int16.
+* The RELEASE_CONFLICT, DEADLINE_MISS and PARAM_ERROR interrupts and the
+  counters are updated at the write response of the record, even if that
+  write failed. JOB_DONE is raised only for a successful record write and
+  RECORD_LOST only for a failed one. CNT_JOBS counts jobs that started.
+* A slot-relative release is fixed when its slot's strobe arrives, and a
+  later timebase jump adds its size to it, as it does to SLOT_TIME.
+* A head whose slot has passed is rejected with RELEASE_CONFLICT ahead of
+  any release order, and its record has release_time and deadline_time 0.
+* A job that did not run never carries DEADLINE_MISS.
+* LATE_INPUT takes precedence over a read error that arrives after the
+  release cycle.
+
 Concurrent events
 -----------------
 

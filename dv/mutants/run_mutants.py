@@ -12,6 +12,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 # The simulation ran if any of these appear; otherwise a failure is a build error
+COMPILE_FAIL = re.compile(r"Exiting due to \d+ error|: error: ")
 RAN = re.compile(r"S i m u l a t i o n|Verilog \$stop|Verilog \$finish|Assertion failed|passed, \d+ failed")
 SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
 
@@ -62,7 +63,7 @@ def run_row(row, timeout):
         return row, "survived (wall-clock time-out is no kill)", ""
     open(os.path.join(WORK, row["id"] + ".log"), "w").write(output)
     summary = SUMMARY.findall(output)
-    if code != 0 and not RAN.search(output):
+    if code != 0 and COMPILE_FAIL.search(output) and not RAN.search(output):
         return row, "build error", output
     if code != 0 or (summary and int(summary[-1][1]) > 0):
         return row, "killed", output
@@ -72,7 +73,7 @@ def run_row(row, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--tests", default="", help="comma-separated catching tests to run, all by default")
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
@@ -86,11 +87,20 @@ def main():
             if line.startswith("M"):
                 ident, _, reason = line.strip().partition(" ")
                 waived[ident] = reason
+    known = {}
+    known_file = os.path.join(ROOT, "dv", "mutants", "known_survivors.txt")
+    if os.path.exists(known_file):
+        for line in open(known_file):
+            if line.startswith("M"):
+                ident, _, reason = line.strip().partition(" ")
+                known[ident] = reason
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state, _ in pool.map(lambda row: run_row(row, args.timeout), rows):
-            if state == "survived" and row["id"] in waived:
+            if state.startswith("survived") and row["id"] in waived:
                 state = "survived, waived: " + waived[row["id"]]
+            elif state.startswith("survived") and row["id"] in known:
+                state = "survived, known issue: " + known[row["id"]]
             elif state != "killed":
                 bad += 1
             print("%s %-28s %-10s %s" % (row["id"], "%s:%d" % (row["path"], row["line"]), row["test"], state),

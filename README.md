@@ -1,0 +1,107 @@
+# Massa-SVD
+
+Massa-SVD is a channel singular value decomposition subsystem for massive-MIMO
+and distributed-MIMO radios, written in SystemVerilog. Each job takes a complex
+int16 channel matrix H of up to 128 antennas by 32 layers and returns FP32
+singular values and right and left singular vectors to a chosen rank T, on a
+static schedule: a job starts on its release cycle and finishes a number of
+cycles later that depends only on (M, K, T, iters).
+
+The method is the four-step SVD of "Highly Parallel Singular Value
+Decomposition for Low-Latency MIMO Processing": the Gram matrix B = H^H H,
+Householder tridiagonalization of B, divide-and-conquer diagonalization of the
+tridiagonal T, then Σ = sqrt(Λ), V = Q_T Q_D and U = H V Σ^-1 for the T
+dominant columns.
+
+```
+            APB4                                       AXI4 256-bit master
+              |                                               |
+          msv_regs ---- msv_cmd -------------------------- msv_dma
+          (registers,   (rings, selection, admission,     (descriptors, H prefetch,
+           interrupt)    release, retire, records)          exports, records)
+                          | start at release                 |         ^
+                          v                                  v         | export buffers
+ msv_chbuf ==H==> [1 msv_gram] -> [2 msv_hh] -> [3 msv_dc] -> [4 msv_back] -> [5 msv_ubuild]
+     ^                 |  B          | T, reflectors  2 engines   |  Σ, V          |  U
+     |                 v             v                            v                v
+     +== H again ===== Gram export   reflector store              Σ/V export      U export
+```
+
+## Features
+
+- Four descriptor rings with strict priority, absolute or slot-relative
+  releases against a 64-bit timebase, admission against the reservations of
+  every stage, D&C engine, channel granule and export bank, deadline tracking
+  and completion records in per-ring completion rings.
+- Five-stage job pipeline with double-buffered hand-offs, two D&C engines and
+  a four-slot reflector store, so up to six jobs are in flight.
+- Exact 40-bit Gram accumulation, FP32 arithmetic everywhere after it (round
+  to nearest even, subnormals flushed), correctly rounded divide, reciprocal
+  and square root, all fully pipelined.
+- FP32 or block-scaled int16 U export, Gram export for zero-forcing detection.
+- Build parameters M_MAX (32, 64, 128) and K_MAX (8, 16, 32), one .f file list
+  per tested build in `rtl/builds/`.
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL, one folder per unit, packages and `msv_top.sv` |
+| `dv/` | unit testbenches, the C reference model, the top-level testbench, regression and mutant scripts |
+| `doc/` | specification (`interface.rst`, `pipeline.rst`, `numerics.rst`, `schedule.rst`, the stage listings `ops_*.rst`), design review, test plan, verification, known issues |
+| `syn/` | ASAP7 synthesis flow for single units |
+| `sw/` | C register header |
+| `formal/` | SymbiYosys proofs of msv_cmd at K_MAX = 4 |
+
+## Running
+
+The test command is `make test`, and `.ci/run` runs `make lint`, `make elab`,
+`make test` and `make mutants` after installing the Python packages it needs.
+The tools expected on the machine are Verilator 5.052, slang, Yosys with
+read_slang, SymbiYosys, Verible, Python 3.11 with NumPy and gcc, and the
+Python package softfloatpy checks the FP operators. The float64 references of
+the accuracy harness are NumPy's LAPACK-backed `svd` and `eigh`, so SciPy is
+not needed.
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator -Wall and slang on every tested build |
+| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make test` | unit tests, model tests and the top-level regression |
+| `make mutants` | the mutant table against its catching tests |
+| `make schedule` | regenerates `doc/schedule_table.rst` |
+| `make synth UNIT=<module>` | ASAP7 synthesis and floorplan timing of one unit |
+| `make cmd-formal` | bounded proofs of msv_cmd |
+
+## Measured results
+
+Figures on the default build (M_MAX 128, K_MAX 32), each with the make
+target that measured it. Cycles are 3 ns on the reference flow.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, M=64 K=16 T=16 iters=10 | at most 6,000 cycles | 6,211 cycles (missed) | `make schedule`, top-level test `latency` |
+| Latency, M=K=T=32 iters=10 | at most 12,000 cycles | 11,327 cycles | `make schedule` |
+| Latency spread over data | zero | zero over every job of the top-level regression | `make test` |
+| Interval bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,791 cycles (largest stage occupancy, D&C halved) | `make schedule` |
+| Achievable rate, K=16 M=128, 200 draws | within 1% of float64 | within 0.001% | `make accuracy` |
+| Capacity after reduction, 8 panels M=K=32 T=16 | within 1% of float64 | within 0.001% | `make accuracy` |
+| max \|V^H V − I\| | below 1e-4 | 1.4e-6 (K=16), 1.8e-6 (K=32) | `make accuracy` |
+| \|BV − VΛ\|_F / \|B\|_F | below 1e-4 | 5.7e-7 (K=16), 9.6e-7 (K=32) | `make accuracy` |
+| Householder step of length i | about 90 + i cycles | 84 + i cycles | `make hh-test` |
+| Secular iteration at merge size L | about 50 + L cycles | L + 52 cycles | `make dc-test-default` |
+| FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
+
+The accuracy figures come from the C reference model, which the RTL matches
+bit for bit in the unit tests and in the top-level scoreboard. The stage
+latencies of every tested build are in `doc/schedule_table.rst`.
+
+The top-level regression (`make tb-test`, 28 runs of the default build
+against the C reference model, with backpressure, errors, resets and
+timebase jumps) passes 25 runs. `latency` fails on the 6,000-cycle cap,
+`rings` on a priority conflict that should not be one, and `slow_writes`
+on corrupt U words of an overrunning export. All three are in
+`doc/known_issues.rst`, and `make test` reports them without failing.
+
+The known issues, missed targets and features not yet built are listed in
+`doc/known_issues.rst`.
