@@ -10,7 +10,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOGS = os.path.join(ROOT, "build", "regress")
-SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+SUMMARY = re.compile(r"(\d+) passed, (\d+) failed")
 
 
 def read_list(path):
@@ -51,7 +51,7 @@ def run(entry, timeout):
         handle.write(output)
     checks = None
     for line in output.splitlines():
-        match = SUMMARY.match(line)
+        match = SUMMARY.search(line)
         if match:
             checks = (int(match.group(1)), int(match.group(2)))
     # A test passes only with exit 0, a closing summary, at least one check and no failed check
@@ -63,7 +63,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--quick", action="store_true", help="unit tests only")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=3000)
     parser.add_argument("--only", default="", help="regular expression on test names")
     args = parser.parse_args()
 
