@@ -13,7 +13,7 @@ cmd-test: cmd-header
 	@mkdir -p $(CMD_BUILD)
 	verilator $(CMD_VFLAGS) --Mdir $(CMD_BUILD)/obj_tb $(CMD_RTL) $(CMD_CHK) $(CMD_TB) > $(CMD_BUILD)/build.log 2>&1 \
 	  || (tail -30 $(CMD_BUILD)/build.log; exit 1)
-	$(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+7 +verilator+quiet > $(CMD_BUILD)/tb.log; status=$$?; grep -E "^(tb_cmd|FAIL|  )" $(CMD_BUILD)/tb.log; exit $$status
+	$(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+7 +verilator+quiet > $(CMD_BUILD)/tb.log; status=$$?; grep -E "^(tb_cmd|FAIL|  |[0-9]+ passed, [0-9]+ failed|.*Assertion failed)" $(CMD_BUILD)/tb.log; exit $$status
 	@python3 dv/cmd/check_result.py $(CMD_BUILD)/tb.log
 
 cmd-lint:
