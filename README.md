@@ -32,7 +32,9 @@ dominant columns.
 - Four descriptor rings with strict priority, absolute or slot-relative
   releases against a 64-bit timebase, admission against the reservations of
   every stage, D&C engine, channel granule and export bank, deadline tracking
-  and completion records in per-ring completion rings.
+  and completion records in per-ring completion rings. The priority check
+  still rejects some lower-priority jobs that would fit (see the known
+  issues).
 - Five-stage job pipeline with double-buffered hand-offs, two D&C engines and
   a four-slot reflector store, so up to six jobs are in flight.
 - Exact 40-bit Gram accumulation, FP32 arithmetic everywhere after it (round
