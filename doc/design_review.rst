@@ -94,7 +94,7 @@ yet.
        reflector costs about i(i+1) cycles.
      - medium
      - The working matrix and its input buffer are banked by lane.
-     - msv_hh unit test measures 84 + i cycles per reflector against the budget of about 90 + i. Synthesis of msv_hh_store and msv_hh_tree alone, not of the whole msv_hh.
+     - msv_hh unit test measures 84 + i cycles per reflector against the budget of about 90 + i. Synthesis of msv_hh_store and of the Householder lane tree (now msv_fp_lane_tree) alone, not of the whole msv_hh.
    * - R11
      - A reflector slot of 528 words cannot hold the vectors, scales and
        phases at K=32.

@@ -75,7 +75,7 @@ Not built or not run
 
 * The full design has not been synthesized (``make synth`` runs one unit at
   a time), and ``make pnr`` and the gate-level check from X in Icarus have
-  not been run. Only the FP operators, msv_dma, msv_hh_store, msv_hh_tree
+  not been run. Only the FP operators, msv_dma, msv_hh_store, the Householder lane tree (now msv_fp_lane_tree)
   and msv_reflstore were synthesized alone, at floorplan level.
 * Timing risks seen by reading, not measured: the schedule calculator
   evaluates all five latency functions in one cycle, the D&C lanes have

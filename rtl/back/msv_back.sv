@@ -511,7 +511,7 @@ module msv_back
   end
 
   // Column sum and h
-  msv_back_tree u_tree (
+  msv_fp_lane_tree u_tree (
       .clk      (clk),
       .rst_n    (rst_n),
       .job_k    (job_k),

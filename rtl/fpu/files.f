@@ -20,3 +20,4 @@ rtl/fpu/msv_fp_recip.sv
 rtl/fpu/msv_fp_sqrt.sv
 rtl/fpu/msv_fp_i2f.sv
 rtl/fpu/msv_fp_f2i16.sv
+rtl/fpu/msv_fp_lane_tree.sv

@@ -461,10 +461,14 @@ module msv_hh
     end
   end
 
-  msv_hh_tree u_tree (
+  localparam int unsigned TREE_LEVELS_W = $clog2($clog2(LANES) + 1);
+
+  // The Householder schedule always waits for the full depth of the tree
+  msv_fp_lane_tree u_tree (
       .clk      (clk),
       .rst_n    (rst_n),
       .job_k    (job_k),
+      .levels   (TREE_LEVELS_W'($clog2(LANES))),
       .in_valid (tree_in_valid),
       .in_leaf  (tree_leaf),
       .out_valid(tree_out_valid),

@@ -1,8 +1,8 @@
-// Pairwise complex adder tree over the row lanes.
-// A node whose right child starts at row K or above must pass its left child on. We add -0
+// Pairwise complex adder tree over the lanes, with a result tap after any level.
+// A node whose right child starts at lane K or above must pass its left child on. We add -0
 // there instead of muxing a delayed copy, because x + (-0) returns every operator result
 // unchanged, both zeros included.
-module msv_back_tree
+module msv_fp_lane_tree
   import msv_pkg::*;
 (
     input  logic                                     clk,
@@ -29,7 +29,7 @@ module msv_back_tree
     logic node_valid;
 
     for (genvar node = 0; node < NODES; node++) begin : g_node
-      localparam int unsigned RIGHT_ROW = (2 * node + 1) << level;
+      localparam int unsigned RIGHT_LANE = (2 * node + 1) << level;
       logic       pass_left;
       msv_cfp32_t right;
       // Node 0 carries the valid of the level
@@ -37,7 +37,7 @@ module msv_back_tree
       logic       node_valid_node;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign pass_left = ({1'b0, job_k} <= (K_W + 1)'(RIGHT_ROW));
+      assign pass_left = ({1'b0, job_k} <= (K_W + 1)'(RIGHT_LANE));
       assign right.re  = pass_left ? FP32_NEG_ZERO : level_sum[level][2*node+1].re;
       assign right.im  = pass_left ? FP32_NEG_ZERO : level_sum[level][2*node+1].im;
 
