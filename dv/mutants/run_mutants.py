@@ -11,10 +11,10 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
-# The simulation ran if any of these appear; otherwise a failure is a build error
+# A failure is a build error only when a compiler failed and the simulation never ran
 COMPILE_FAIL = re.compile(r"Exiting due to \d+ error|: error: ")
 RAN = re.compile(r"S i m u l a t i o n|Verilog \$stop|Verilog \$finish|Assertion failed|passed, \d+ failed")
-SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.M)
+SUMMARY = re.compile(r"(\d+) passed, (\d+) failed")
 
 
 def read_table():
@@ -24,6 +24,17 @@ def read_table():
             ident, path, number, kind, old, new, test = line.rstrip("\n").split("\t")[:7]
             rows.append(dict(id=ident, path=path, line=int(number), kind=kind, old=old, new=new, test=test))
     return rows
+
+
+def read_reasons(name):
+    reasons = {}
+    path = os.path.join(ROOT, "dv", "mutants", name)
+    if os.path.exists(path):
+        for line in open(path):
+            if line.startswith("M"):
+                ident, _, reason = line.strip().partition(" ")
+                reasons[ident] = reason
+    return reasons
 
 
 def test_command(name):
@@ -80,20 +91,8 @@ def main():
     rows = [row for row in read_table() if row["test"] != "-"]
     if args.tests:
         rows = [row for row in rows if row["test"] in args.tests.split(",")]
-    waived = {}
-    waiver_file = os.path.join(ROOT, "dv", "mutants", "waivers.txt")
-    if os.path.exists(waiver_file):
-        for line in open(waiver_file):
-            if line.startswith("M"):
-                ident, _, reason = line.strip().partition(" ")
-                waived[ident] = reason
-    known = {}
-    known_file = os.path.join(ROOT, "dv", "mutants", "known_survivors.txt")
-    if os.path.exists(known_file):
-        for line in open(known_file):
-            if line.startswith("M"):
-                ident, _, reason = line.strip().partition(" ")
-                known[ident] = reason
+    waived = read_reasons("waivers.txt")
+    known = read_reasons("known_survivors.txt")
     bad = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state, _ in pool.map(lambda row: run_row(row, args.timeout), rows):
