@@ -28,7 +28,7 @@ yet.
      - Exports drain as soon as their producer finishes. Export banks are
        admission resources held to the producer's finish plus a stated
        drain bound.
-     - Top-level tests ``back_to_back``, ``large_then_small``, ``large_then_small_k32`` and ``s2_drain`` with fast memory (no overrun), and ``slow_writes`` with memory slower than the bound (every overrun flagged, no beat of a newer job). ``slow_writes`` fails at present with corrupt U words and is on the known-issues list.
+     - Top-level tests ``back_to_back``, ``large_then_small``, ``large_then_small_k32`` and ``s2_drain`` with fast memory (no overrun), and ``slow_writes`` with memory slower than the bound (every overrun flagged, no beat of a newer job). ``slow_writes`` failed with corrupt U words, because the late response of an overrun export released the bank of a newer job in msv_cmd. That is fixed, and the test stays on the known-issues list until it passes again. The msv_dma unit test overruns every export kind with the bank refilled, and the msv_dma checker asserts that every beat read from an export bank is read for the export that holds it.
    * - R2
      - A job without U never reaches stage 5, so it never retires, and
        every later record and ring stalls behind it.

@@ -148,9 +148,9 @@ Every burst is INCR with ``axsize`` 5 (32 bytes a beat), ``axlock`` 0,
      - Bursts of at most 16 beats
 
 At most 16 read bursts are outstanding. Responses of one ID return in
-order as AXI requires, and the block relies on it. The block always
-accepts read data and write responses (``axi_rready`` and ``axi_bready``
-are high outside reset). Write data of a burst follows its address in
+order as AXI requires, and the block relies on it. Read data of the two IDs
+may interleave beat by beat. The block always accepts read data and write
+responses (``axi_rready`` and ``axi_bready`` are high outside reset). Write data of a burst follows its address in
 order, with no interleaving. WSTRB is low for bytes of a beat that lie
 beyond the end of an export (padding is not written). A response other
 than OKAY is a bus error.
@@ -258,10 +258,11 @@ header ``sw/msv_regs.h`` gives the same map.
      - 0
      - Latest bus error: source in bits 1:0 (0 descriptor read, 1 channel
        read, 2 export write, 3 record write), ring in 3:2, response in
-       5:4, bit 31 set once any error was captured. A burst is captured
-       once, at its first beat or response that is not OKAY. Channel reads
-       and export writes report ring 0. When a read and a write fail in the
-       same cycle, only the write is captured.
+       5:4, bit 31 set once any error was captured. The ring is that of
+       the descriptor, or of the job whose channel, export or record the
+       burst carried. A burst is captured once, at its first beat or
+       response that is not OKAY. See "Bus errors" for two errors in one
+       cycle.
    * - 0x060
      - CNT_JOBS
      - RC
@@ -732,6 +733,21 @@ No error stalls the compute pipeline or changes a job's latency.
 
 A job that does not run keeps its place in the record order, and the stage
 reservations it made stay empty. Outcome 0 is OK.
+
+Bus errors
+~~~~~~~~~~
+
+Every failing burst is handled twice. Its own request gets the error (the
+job's outcome or flag in the table above, the ring's halt status or the
+lost record), and the burst is captured in BUSERR_ADDR and BUSERR_INFO,
+which always hold the latest one. Reads and writes are reported on
+separate paths, so a read beat and a write response can fail in the same
+cycle. Both errors are then taken in that cycle, the read first and the
+write second, so the registers end up holding the write. For example, a
+SLVERR on a channel row of a ring 2 job and a DECERR on an export burst of
+a ring 0 job, seen in one cycle, give the job of ring 2 INPUT_BUS_ERROR,
+the job of ring 0 WRITE_BUS_ERROR, one BUS_ERROR interrupt, and
+BUSERR_INFO with source 2, ring 0 and response 3.
 
 Time
 ----

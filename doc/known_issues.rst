@@ -27,14 +27,20 @@ Failing tests
        the check is suspected. The same four jobs spaced further apart are
        admitted (msv_cmd unit test ``what-if rings``).
    * - ``tb/slow_writes/1``
-     - Data corruption under slow memory. With write responses slower than
-       the drain bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) has
-       120 of its 512 U words written with data that is not its own and 216
-       missing, where the specification allows missing words with
-       WRITE_OVERRUN but no beat of a newer job. The test passed before the
-       U builder was widened to beat writes, so the abort of an overrunning
-       U export is suspected to come too late for the new write timing. It
-       must be fixed before a release.
+     - Data corruption under slow memory, fixed in the RTL but not yet
+       confirmed by this test. With write responses slower than the drain
+       bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) had 120 of its
+       512 U words written with data of a newer job and 216 missing, where
+       the specification allows missing words with WRITE_OVERRUN but no beat
+       of a newer job. The cause was in msv_cmd. The late WRITE_OVERRUN
+       response of job 1's U export, whose aborted bursts were still
+       draining, released the reservation tracker of that U bank, which job 3
+       held by then. Job 3's export was therefore not stopped at the end of
+       its reservation and kept reading the bank while job 5's U builder
+       rewrote it. The faster U builder made this visible, because it brings
+       job 3's export request closer to job 1's abort. A tracker is now
+       released only by a response of the job it tracks. The test stays on
+       this list until it passes on the default build.
    * - ``model-dc-probe``
      - 24 of 120,001 synthetic tridiagonal matrices miss the 1e-4 residual
        at iters = 10 (worst 1.0e-2), because a root very close to its own

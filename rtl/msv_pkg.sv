@@ -219,6 +219,7 @@ package msv_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [RING_W-1:0] ring;
     logic [ADDR_W-1:0] in_addr;
     logic [31:0] in_stride;
     logic [M_W-1:0] m;
@@ -234,6 +235,7 @@ package msv_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [RING_W-1:0] ring;
     msv_export_e kind;
     logic bank;
     logic [ADDR_W-1:0] addr;
@@ -269,7 +271,7 @@ package msv_pkg;
     logic bus_error;
   } msv_rec_rsp_t;
 
-  // Latest bus error, from msv_dma to the error capture registers
+  // One bus error, from msv_dma to the error capture registers
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [1:0] source;

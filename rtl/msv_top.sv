@@ -108,8 +108,10 @@ module msv_top
   logic          dma_cmd_rec_req_ready;
   msv_rec_rsp_t  dma_cmd_rec_rsp;
   logic          dma_cmd_rec_rsp_valid;
-  logic          dma_cmd_buserr_valid;
-  msv_buserr_t   dma_cmd_buserr;
+  logic          dma_cmd_rd_buserr_valid;
+  msv_buserr_t   dma_cmd_rd_buserr;
+  logic          dma_cmd_wr_buserr_valid;
+  msv_buserr_t   dma_cmd_wr_buserr;
 
   // Channel buffer ports
   logic                   dma_chbuf_wr_valid;
@@ -260,8 +262,10 @@ module msv_top
     .dma_cmd_rec_req_ready   (dma_cmd_rec_req_ready),
     .dma_cmd_rec_rsp         (dma_cmd_rec_rsp),
     .dma_cmd_rec_rsp_valid   (dma_cmd_rec_rsp_valid),
-    .dma_cmd_buserr_valid    (dma_cmd_buserr_valid),
-    .dma_cmd_buserr          (dma_cmd_buserr),
+    .dma_cmd_rd_buserr_valid (dma_cmd_rd_buserr_valid),
+    .dma_cmd_rd_buserr       (dma_cmd_rd_buserr),
+    .dma_cmd_wr_buserr_valid (dma_cmd_wr_buserr_valid),
+    .dma_cmd_wr_buserr       (dma_cmd_wr_buserr),
     .cmd_gram_start          (cmd_gram_start),
     .cmd_gram_job            (cmd_gram_job),
     .gram_hh_start           (gram_hh_start),
@@ -352,8 +356,10 @@ module msv_top
     .xgram_dma_rd_data       (xgram_dma_rd_data),
     .xsv_dma_rd_data         (xsv_dma_rd_data),
     .xu_dma_rd_data          (xu_dma_rd_data),
-    .dma_cmd_buserr_valid    (dma_cmd_buserr_valid),
-    .dma_cmd_buserr          (dma_cmd_buserr)
+    .dma_cmd_rd_buserr_valid (dma_cmd_rd_buserr_valid),
+    .dma_cmd_rd_buserr       (dma_cmd_rd_buserr),
+    .dma_cmd_wr_buserr_valid (dma_cmd_wr_buserr_valid),
+    .dma_cmd_wr_buserr       (dma_cmd_wr_buserr)
   );
 
   // Channel buffer

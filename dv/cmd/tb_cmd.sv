@@ -93,8 +93,10 @@ module tb_cmd;
   logic dma_cmd_rec_req_ready = 1'b0;
   msv_rec_rsp_t dma_cmd_rec_rsp = '0;
   logic dma_cmd_rec_rsp_valid = 1'b0;
-  logic dma_cmd_buserr_valid = 1'b0;
-  msv_buserr_t dma_cmd_buserr = '0;
+  logic dma_cmd_rd_buserr_valid = 1'b0;
+  msv_buserr_t dma_cmd_rd_buserr = '0;
+  logic dma_cmd_wr_buserr_valid = 1'b0;
+  msv_buserr_t dma_cmd_wr_buserr = '0;
 
   logic cmd_gram_start;
   msv_job_t cmd_gram_job;
@@ -158,8 +160,10 @@ module tb_cmd;
       .dma_cmd_rec_req_ready  (dma_cmd_rec_req_ready),
       .dma_cmd_rec_rsp        (dma_cmd_rec_rsp),
       .dma_cmd_rec_rsp_valid  (dma_cmd_rec_rsp_valid),
-      .dma_cmd_buserr_valid   (dma_cmd_buserr_valid),
-      .dma_cmd_buserr         (dma_cmd_buserr),
+      .dma_cmd_rd_buserr_valid(dma_cmd_rd_buserr_valid),
+      .dma_cmd_rd_buserr      (dma_cmd_rd_buserr),
+      .dma_cmd_wr_buserr_valid(dma_cmd_wr_buserr_valid),
+      .dma_cmd_wr_buserr      (dma_cmd_wr_buserr),
       .cmd_gram_start         (cmd_gram_start),
       .cmd_gram_job           (cmd_gram_job),
       .gram_hh_start          (gram_hh_start),
@@ -196,8 +200,8 @@ module tb_cmd;
     return 1'b0;
   endfunction
 
-  // Bus error reports, one a cycle. Each failing request queues its report when it is accepted,
-  // with ring 0 for channel reads and exports as msv_dma gives it.
+  // Bus error reports, one a cycle on the port of its direction. Each failing request queues its
+  // report when it is accepted, with the ring of its request.
   msv_buserr_t buserr_q[$];
   logic [1:0] err_resp = 2'b10;
 
@@ -212,10 +216,16 @@ module tb_cmd;
   endfunction
 
   always @(posedge clk) begin
-    dma_cmd_buserr_valid <= 1'b0;
+    dma_cmd_rd_buserr_valid <= 1'b0;
+    dma_cmd_wr_buserr_valid <= 1'b0;
     if (buserr_q.size() != 0) begin
-      dma_cmd_buserr <= buserr_q[0];
-      dma_cmd_buserr_valid <= 1'b1;
+      if (buserr_q[0].source < 2'd2) begin
+        dma_cmd_rd_buserr <= buserr_q[0];
+        dma_cmd_rd_buserr_valid <= 1'b1;
+      end else begin
+        dma_cmd_wr_buserr <= buserr_q[0];
+        dma_cmd_wr_buserr_valid <= 1'b1;
+      end
       void'(buserr_q.pop_front());
     end
   end
@@ -282,7 +292,7 @@ module tb_cmd;
       p.due = cyc + longint'(pf_latency);
       p.rsp.slot = cmd_dma_pf_req.slot;
       p.rsp.bus_error = is_err(cmd_dma_pf_req.in_addr);
-      if (p.rsp.bus_error) report_buserr(cmd_dma_pf_req.in_addr, 2'd1, 0);
+      if (p.rsp.bus_error) report_buserr(cmd_dma_pf_req.in_addr, 2'd1, int'(cmd_dma_pf_req.ring));
       p.rsp.cancelled = 1'b0;
       pf_q.push_back(p);
       pf_log.push_back(cmd_dma_pf_req);
@@ -340,7 +350,7 @@ module tb_cmd;
       p.rsp.slot = cmd_dma_exp_req.slot;
       p.rsp.kind = cmd_dma_exp_req.kind;
       p.rsp.bus_error = is_err(cmd_dma_exp_req.addr);
-      if (p.rsp.bus_error) report_buserr(cmd_dma_exp_req.addr, 2'd2, 0);
+      if (p.rsp.bus_error) report_buserr(cmd_dma_exp_req.addr, 2'd2, int'(cmd_dma_exp_req.ring));
       p.rsp.overrun = 1'b0;
       exp_q.push_back(p);
       exp_log.push_back(cmd_dma_exp_req);

@@ -1,5 +1,5 @@
 // AXI4 slave memory for the msv_dma testbench, with random latency, backpressure on every
-// channel and SLVERR on configured address ranges
+// channel, read data of the two IDs interleaved beat by beat, and SLVERR on configured ranges
 module dma_tb_mem
   import msv_pkg::*;
 (
@@ -61,13 +61,20 @@ module dma_tb_mem
   } fail_t;
 
   // Knobs, set by the testbench
-  int unsigned ready_pct = 100;
-  int unsigned valid_pct = 100;
+  int unsigned ar_ready_pct = 100;
+  int unsigned aw_ready_pct = 100;
+  int unsigned w_ready_pct = 100;
+  int unsigned r_valid_pct = 100;
+  int unsigned b_valid_pct = 100;
   int unsigned lat_min = 2;
   int unsigned lat_max = 8;
+  int unsigned b_lat_min = 2;
+  int unsigned b_lat_max = 8;
   addr_t err_lo[$];
   addr_t err_hi[$];
   logic [1:0] err_resp = 2'b10;
+  // Hold a failing read beat and a failing write response until both can go in one cycle
+  bit pair_errors = 0;
 
   // Contents and observations
   logic [7:0] mem[addr_t];
@@ -80,6 +87,7 @@ module dma_tb_mem
   int unsigned w_beats_total = 0;
   int unsigned w_beats_empty = 0;
   int unsigned crossings = 0;
+  int unsigned r_switches = 0;
   burst_t ar_log[$];
   fail_t fail_log[$];
 
@@ -87,12 +95,18 @@ module dma_tb_mem
   burst_t rq[2][$];
   burst_t awq[$];
   bresp_t bq[$];
-  int unsigned r_beat = 0;
+  int unsigned r_beat[2];
+  bit r_failed[2];
   int unsigned r_id = 0;
-  bit r_busy = 0;
   int unsigned w_beat = 0;
   bit w_err = 0;
-  bit r_failed = 0;
+  bit r_go;
+  bit r_err;
+  bit r_last;
+  int unsigned r_pick;
+  logic [AXI_DATA_W-1:0] r_data;
+  bit b_go;
+  bit b_err;
 
   function automatic bit in_error(addr_t a);
     foreach (err_lo[i]) if (a >= err_lo[i] && a < err_hi[i]) return 1;
@@ -110,6 +124,10 @@ module dma_tb_mem
 
   function automatic longint unsigned latency();
     return longint'($urandom_range(lat_max, lat_min));
+  endfunction
+
+  function automatic longint unsigned b_latency();
+    return longint'($urandom_range(b_lat_max, b_lat_min));
   endfunction
 
   function automatic void note(string what);
@@ -136,9 +154,8 @@ module dma_tb_mem
       rq[1].delete();
       awq.delete();
       bq.delete();
-      r_busy = 0;
-      r_beat = 0;
-      r_failed = 0;
+      r_beat = '{0, 0};
+      r_failed = '{0, 0};
       w_beat = 0;
       w_err = 0;
       reads_open = 0;
@@ -162,58 +179,48 @@ module dma_tb_mem
         reads_open++;
         if (reads_open > reads_open_max) reads_open_max = reads_open;
       end
-      axi_arready <= chance(ready_pct);
+      axi_arready <= chance(ar_ready_pct);
 
-      // Read data, interleaving the two IDs at burst boundaries and between beats
+      // Read data. Each ID keeps its own beat count, so the two IDs can take turns on any beat.
       if (axi_rvalid && axi_rready) begin
-        if (axi_rresp != 2'b00 && !r_failed) begin
+        if (axi_rresp != 2'b00 && !r_failed[r_id]) begin
           fail_t f;
           f.write = 0;
           f.id = r_id;
           f.addr = rq[r_id][0].addr;
           f.resp = axi_rresp;
           fail_log.push_back(f);
-          r_failed = 1;
+          r_failed[r_id] = 1;
         end
         if (axi_rlast) begin
-          r_failed = 0;
+          r_failed[r_id] = 0;
           void'(rq[r_id].pop_front());
           reads_open--;
-          r_busy = 0;
-          r_beat = 0;
+          r_beat[r_id] = 0;
         end else begin
-          r_beat++;
+          r_beat[r_id]++;
         end
       end
+      r_go = 0;
+      r_err = 0;
       if (!axi_rvalid || axi_rready) begin
         axi_rvalid <= 0;
-        if (chance(valid_pct)) begin
-          int unsigned pick;
+        if (chance(r_valid_pct)) begin
           bit ok0;
           bit ok1;
           ok0 = rq[0].size() != 0 && rq[0][0].due <= cycle;
           ok1 = rq[1].size() != 0 && rq[1][0].due <= cycle;
-          // Switch ID only between bursts to keep the beat count per burst simple
-          if (r_busy) pick = r_id;
-          else if (ok0 && ok1) pick = $urandom_range(1);
-          else pick = ok0 ? 0 : 1;
-          if (r_busy || ok0 || ok1) begin
+          if (ok0 && ok1) r_pick = $urandom_range(1);
+          else r_pick = ok0 ? 0 : 1;
+          if (ok0 || ok1) begin
             burst_t b;
-            logic [AXI_DATA_W-1:0] data;
-            bit err;
-            b   = rq[pick][0];
-            err = 0;
+            b = rq[r_pick][0];
+            r_go = 1;
             for (int unsigned i = 0; i < 32; i++) begin
-              data[8*i+:8] = read_byte(b.addr + 32 * r_beat + i);
-              if (in_error(b.addr + 32 * r_beat + i)) err = 1;
+              r_data[8*i+:8] = read_byte(b.addr + 32 * r_beat[r_pick] + i);
+              if (in_error(b.addr + 32 * r_beat[r_pick] + i)) r_err = 1;
             end
-            r_id   = pick;
-            r_busy = 1;
-            axi_rvalid <= 1;
-            axi_rid <= AXI_ID_W'(pick);
-            axi_rdata <= data;
-            axi_rresp <= err ? err_resp : 2'b00;
-            axi_rlast <= (r_beat + 1 == b.beats);
+            r_last = (r_beat[r_pick] + 1 == b.beats);
           end
         end
       end
@@ -230,7 +237,7 @@ module dma_tb_mem
         awq.push_back(b);
         aw_count++;
       end
-      axi_awready <= chance(ready_pct);
+      axi_awready <= chance(aw_ready_pct);
 
       // Write data, taken only behind its address
       if (axi_wvalid && axi_wready) begin
@@ -250,7 +257,7 @@ module dma_tb_mem
         end
         if (w_beat + 1 == b.beats) begin
           bresp_t r;
-          r.due  = cycle + latency();
+          r.due  = cycle + b_latency();
           r.addr = b.addr;
           r.resp = w_err ? err_resp : 2'b00;
           bq.push_back(r);
@@ -261,7 +268,7 @@ module dma_tb_mem
           w_beat++;
         end
       end
-      axi_wready <= (awq.size() != 0) && chance(ready_pct);
+      axi_wready <= (awq.size() != 0) && chance(w_ready_pct);
 
       // Write response
       if (axi_bvalid && axi_bready) begin
@@ -275,13 +282,33 @@ module dma_tb_mem
         end
         void'(bq.pop_front());
       end
+      b_go = 0;
+      b_err = 0;
       if (!axi_bvalid || axi_bready) begin
         axi_bvalid <= 0;
-        if (bq.size() != 0 && bq[0].due <= cycle && chance(valid_pct)) begin
-          axi_bvalid <= 1;
-          axi_bid <= '0;
-          axi_bresp <= bq[0].resp;
+        if (bq.size() != 0 && bq[0].due <= cycle && chance(b_valid_pct)) begin
+          b_go  = 1;
+          b_err = bq[0].resp != 2'b00;
         end
+      end
+
+      // Present the read beat and the write response, pairing their errors if asked
+      if (pair_errors && r_go && r_err && !(b_go && b_err)) r_go = 0;
+      if (pair_errors && b_go && b_err && !(r_go && r_err)) b_go = 0;
+      if (r_go) begin
+        // A switch inside an unfinished burst of the other ID is an interleave
+        if (r_pick != r_id && r_beat[r_id] != 0) r_switches++;
+        r_id = r_pick;
+        axi_rvalid <= 1;
+        axi_rid <= AXI_ID_W'(r_pick);
+        axi_rdata <= r_data;
+        axi_rresp <= r_err ? err_resp : 2'b00;
+        axi_rlast <= r_last;
+      end
+      if (b_go) begin
+        axi_bvalid <= 1;
+        axi_bid <= '0;
+        axi_bresp <= bq[0].resp;
       end
     end
   end

@@ -89,8 +89,10 @@ module tb_dma;
   logic xwr_bank;
   logic [15:0] xwr_addr;
   logic [63:0] xwr_data;
-  logic buserr_valid;
-  msv_buserr_t buserr;
+  logic rd_buserr_valid;
+  msv_buserr_t rd_buserr;
+  logic wr_buserr_valid;
+  msv_buserr_t wr_buserr;
 
   msv_dma u_dma (
       .clk                    (clk),
@@ -167,8 +169,10 @@ module tb_dma;
       .xgram_dma_rd_data      (xgram_rd_data),
       .xsv_dma_rd_data        (xsv_rd_data),
       .xu_dma_rd_data         (xu_rd_data),
-      .dma_cmd_buserr_valid   (buserr_valid),
-      .dma_cmd_buserr         (buserr)
+      .dma_cmd_rd_buserr_valid(rd_buserr_valid),
+      .dma_cmd_rd_buserr      (rd_buserr),
+      .dma_cmd_wr_buserr_valid(wr_buserr_valid),
+      .dma_cmd_wr_buserr      (wr_buserr)
   );
 
   // Export buffers connected as in msv_top

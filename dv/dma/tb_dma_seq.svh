@@ -66,6 +66,7 @@ task automatic test_prefetch(int unsigned count, bit inject_error);
   int unsigned ar_before;
   int unsigned granule;
   int unsigned err_slot;
+  int unsigned err_ring;
   addr_t err_addr;
   free_rows();
   pf_rsps.delete();
@@ -77,8 +78,10 @@ task automatic test_prefetch(int unsigned count, bit inject_error);
   for (int unsigned j = 0; j < count; j++) begin
     int unsigned m;
     int unsigned k;
+    int unsigned ring;
     longint unsigned stride;
     addr_t a;
+    ring = $urandom_range(RINGS - 1);
     k = $urandom_range(K_MAX, 1);
     m = $urandom_range(GRANULE_ROWS, k);
     stride = 32 * $urandom_range(40, (k + 7) / 8);
@@ -87,12 +90,13 @@ task automatic test_prefetch(int unsigned count, bit inject_error);
     bursts += row_bursts(a, stride, m, k);
     if (inject_error && j == err_slot) begin
       err_addr = a + stride * (m - 1);
+      err_ring = ring;
       u_mem.err_lo.push_back(err_addr);
       u_mem.err_hi.push_back(err_addr + 1);
     end
     slots.push_back(j);
     ms.push_back(m);
-    send_pf(j, a, stride, m, k, granule);
+    send_pf(j, a, stride, m, k, granule, ring);
     granule = (granule + 1) % GRANULES;
   end
   wait_count(RSP_PF, count, "prefetch");
@@ -106,7 +110,7 @@ task automatic test_prefetch(int unsigned count, bit inject_error);
   check(u_mem.ar_count[1] - ar_before == bursts, $sformatf(
         "prefetch: %0d read bursts, want %0d", u_mem.ar_count[1] - ar_before, bursts));
   if (inject_error) begin
-    check_buserr("prefetch", 2'd1, 0, err_addr);
+    check_buserr("prefetch", 2'd1, err_ring, err_addr);
   end else begin
     check(buserr_rpts.size() == 0, $sformatf(
           "prefetch: %0d bus error reports, want 0", buserr_rpts.size()));
@@ -229,6 +233,7 @@ function automatic msv_exp_req_t rand_exp(msv_export_e kind, bit bank, int unsig
   k = $urandom_range(K_MAX, 1);
   m = $urandom_range(M_MAX, k);
   r.slot = SLOT_W'(slot);
+  r.ring = RING_W'($urandom_range(RINGS - 1));
   r.kind = kind;
   r.bank = bank;
   r.k = K_W'(k);
@@ -292,7 +297,7 @@ task automatic test_exports(int unsigned rounds, bit inject_error);
             "export kind %0d bus error %0d", kind, exp_rsps[i].bus_error));
     end
     if (inject_error) begin
-      check_buserr($sformatf("export kind %0d", err_kind), 2'd2, 0, '1);
+      check_buserr($sformatf("export kind %0d", err_kind), 2'd2, reqs[err_kind].ring, '1);
     end else begin
       check(buserr_rpts.size() == 0, $sformatf(
             "exports: %0d bus error reports, want 0", buserr_rpts.size()));
@@ -469,6 +474,215 @@ task automatic test_abort_fast();
   mem_config(100, 100, 2, 8);
 endtask
 
+// Descriptors and channel rows at once, with read data of the two IDs interleaved beat by beat
+task automatic test_interleave();
+  addr_t daddr[12];
+  addr_t a;
+  int unsigned switches_before;
+  free_rows();
+  desc_rsps.delete();
+  pf_rsps.delete();
+  mem_config(100, 100, 20, 40);
+  switches_before = u_mem.r_switches;
+  for (int unsigned i = 0; i < 12; i++) begin
+    daddr[i] = rand_addr(64) + 64'hb_0000_0000;
+    for (int unsigned b = 0; b < 64; b++) u_mem.mem[daddr[i]+b] = 8'($urandom);
+  end
+  a = rand_addr(4096) + 64'hc_0000_0000;
+  own_rows(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0);
+  fork
+    for (int unsigned i = 0; i < 12; i++) send_desc(i % 4, daddr[i]);
+    send_pf(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0, 3);
+  join
+  wait_count(RSP_DESC, 12, "interleave descriptors");
+  wait_count(RSP_PF, 1, "interleave prefetch");
+  foreach (desc_rsps[i]) begin
+    logic [511:0] want;
+    for (int unsigned b = 0; b < 64; b++) want[8*b+:8] = u_mem.mem[daddr[i]+b];
+    check(desc_rsps[i].desc == want && !desc_rsps[i].bus_error && desc_rsps[i].ring == RING_W'(i % 4),
+          $sformatf("interleave descriptor %0d", i));
+  end
+  if (pf_rsps.size() == 1) check(!pf_rsps[0].bus_error, "interleave prefetch without error");
+  check_rows("interleave prefetch", 2, M_MAX);
+  check(u_mem.r_switches > switches_before, $sformatf(
+        "interleave: %0d switches of ID inside a burst", u_mem.r_switches - switches_before));
+  mem_config(100, 100, 2, 8);
+endtask
+
+// A large export of one kind, as a full-size job would have it
+function automatic msv_exp_req_t big_exp(msv_export_e kind, bit bank, int unsigned slot, bit int16);
+  msv_exp_req_t r;
+  r = '0;
+  r.slot = SLOT_W'(slot);
+  r.ring = RING_W'($urandom_range(RINGS - 1));
+  r.kind = kind;
+  r.bank = bank;
+  r.m = M_W'(M_MAX);
+  r.k = K_W'(K_MAX);
+  r.t = K_W'(K_MAX);
+  r.want_sigma = 1'b1;
+  r.want_v = 1'b1;
+  r.u_int16 = (kind == EXPORT_U) && int16;
+  r.pitch = 32 * (int16 ? (M_MAX + 7) / 8 : (M_MAX + 3) / 4);
+  r.addr = rand_addr(4096) + 64'(slot) * 64'h1_0000_0000;
+  return r;
+endfunction
+
+function automatic int unsigned xbuf_words(msv_export_e kind);
+  case (kind)
+    EXPORT_GRAM: return GRAM_WORDS;
+    EXPORT_SV: return SV_WORDS;
+    default: return U_WORDS;
+  endcase
+endfunction
+
+typedef enum {
+  STALL_AW,
+  STALL_W,
+  STALL_B
+} stall_e;
+
+// An export overruns on memory that stalls one write channel. The next job's producer refills the
+// bank from the abort cycle on, and with handover the next export of the bank is requested while
+// the aborted one still has bursts in flight. No byte may carry the new data.
+task automatic test_overrun(msv_export_e kind, bit int16, stall_e stall, bit handover);
+  msv_exp_req_t r;
+  msv_exp_req_t next;
+  bit bank;
+  int unsigned beats_before;
+  int unsigned cut;
+  int unsigned waited;
+  addr_t own_bytes[$];
+  string what;
+  what = $sformatf("overrun of export %0d int16 %0d, %s stalled%s", kind, int16, stall.name(),
+                   handover ? ", next export at once" : "");
+  clear_written();
+  exp_rsps.delete();
+  mem_config(100, 100, 2, 8);
+  case (stall)
+    STALL_AW: u_mem.aw_ready_pct = 4;
+    STALL_W: u_mem.w_ready_pct = 4;
+    default: begin
+      u_mem.b_lat_min = 300;
+      u_mem.b_lat_max = 400;
+    end
+  endcase
+  bank = 1'($urandom_range(1));
+  fill_xbuf(int'(kind), bank, xbuf_words(kind));
+  r = big_exp(kind, bank, 2, int16);
+  expect_export(r);
+  foreach (expect_bytes[a]) own_bytes.push_back(a);
+  beats_before = u_mem.w_beats_total;
+  send_exp(r);
+
+  // Abort once the export is under way, with the new producer writing from the same cycle
+  waited = 0;
+  while (u_mem.w_beats_total - beats_before < 2 && waited < 20000) begin
+    @(negedge clk);
+    waited++;
+  end
+  fork
+    send_abort(kind, bank);
+    fill_xbuf(int'(kind), bank, xbuf_words(kind));
+  join
+  if (handover) begin
+    next = rand_exp(kind, bank, 6);
+    next.k = K_W'((K_MAX < 4) ? K_MAX : 4);
+    next.m = M_W'(16);
+    next.t = K_W'(1);
+    next.want_sigma = 1'b1;
+    next.want_v = 1'b1;
+    next.pitch = 32 * 8;
+    put_required = 1;
+    expect_export(next);
+    put_required = 0;
+    send_exp(next);
+  end
+  wait_count(RSP_EXP, handover ? 2 : 1, what);
+  foreach (exp_rsps[i]) begin
+    if (exp_rsps[i].slot == 3'd2) begin
+      check(exp_rsps[i].overrun && !exp_rsps[i].bus_error && exp_rsps[i].kind == kind, $sformatf(
+            "%s: overrun flagged", what));
+    end else begin
+      check(!exp_rsps[i].overrun && !exp_rsps[i].bus_error && exp_rsps[i].slot == 3'd6,
+            $sformatf("%s: next export complete", what));
+    end
+  end
+  check_written(what, 0);
+  cut = 0;
+  foreach (own_bytes[i]) if (!u_mem.written.exists(own_bytes[i])) cut++;
+  check(cut != 0, $sformatf("%s: the abort cut no byte, the test missed its case", what));
+  check(xread_bad == 0, $sformatf("%s: %0d export buffer reads after the abort", what, xread_bad));
+  xread_forbidden[int'(kind)][bank] = 0;
+  mem_config(100, 100, 2, 8);
+endtask
+
+// A channel read error and an export write error in the same cycle are both reported, read first
+task automatic test_error_pair();
+  addr_t a;
+  addr_t first;
+  msv_exp_req_t r;
+  int unsigned ring;
+  longint unsigned stride;
+  free_rows();
+  clear_written();
+  pf_rsps.delete();
+  exp_rsps.delete();
+  mem_config(100, 100, 2, 8);
+  pick_err_resp();
+  buserr_pairs = 0;
+  u_mem.pair_errors = 1;
+  ring = $urandom_range(RINGS - 1);
+  stride = 32 * ROW_BEATS_MAX;
+  a = rand_addr(4096);
+  own_rows(1, a, stride, 4, K_MAX, 0);
+  u_mem.err_lo.push_back(a + stride * 2);
+  u_mem.err_hi.push_back(a + stride * 2 + 1);
+  fill_xbuf(1, 1'b0, SV_WORDS);
+  r = rand_exp(EXPORT_SV, 1'b0, 4);
+  expect_export(r);
+  first = '1;
+  foreach (expect_bytes[b]) if (b < first) first = b;
+  u_mem.err_lo.push_back(first);
+  u_mem.err_hi.push_back(first + 1);
+  fork
+    send_pf(1, a, stride, 4, K_MAX, 0, ring);
+    send_exp(r);
+  join
+  wait_count(RSP_PF, 1, "error pair prefetch");
+  wait_count(RSP_EXP, 1, "error pair export");
+  if (pf_rsps.size() == 1) check(pf_rsps[0].bus_error, "error pair: prefetch failed");
+  if (exp_rsps.size() == 1) check(exp_rsps[0].bus_error, "error pair: export failed");
+  check(buserr_pairs == 1, $sformatf("error pair: %0d cycles with both reports", buserr_pairs));
+  check(buserr_rpts.size() == 2, $sformatf("error pair: %0d reports", buserr_rpts.size()));
+  if (buserr_rpts.size() == 2) begin
+    check(buserr_rpts[0].source == 2'd1 && buserr_rpts[0].ring == RING_W'(ring) &&
+          buserr_rpts[0].addr == ADDR_W'(a + stride * 2) && buserr_rpts[0].resp == u_mem.err_resp,
+          "error pair: channel read report");
+    check(buserr_rpts[1].source == 2'd2 && buserr_rpts[1].ring == r.ring &&
+          buserr_rpts[1].resp == u_mem.err_resp, "error pair: export write report");
+  end
+  check_written("error pair", 1);
+  u_mem.pair_errors = 0;
+  u_mem.err_lo.delete();
+  u_mem.err_hi.delete();
+  buserr_rpts.delete();
+  u_mem.fail_log.delete();
+endtask
+
+// Nothing leaves the write side after a reset without a request, and every port is ready
+task automatic check_idle_after_reset(string what);
+  int unsigned aw_before;
+  aw_before = u_mem.aw_count;
+  wait_cycles(2);
+  check(desc_req_ready && pf_req_ready && exp_req_ready && rec_req_ready, $sformatf(
+        "%s: request ports ready after reset", what));
+  wait_cycles(60);
+  check(u_mem.aw_count == aw_before && rec_rsps.size() == 0 && exp_rsps.size() == 0, $sformatf(
+        "%s: %0d writes and %0d responses without a request", what, u_mem.aw_count - aw_before,
+        rec_rsps.size() + exp_rsps.size()));
+endtask
+
 // Records between exports, one on an error range
 task automatic test_records();
   msv_record_t recs[4];
@@ -590,6 +804,7 @@ task automatic test_reset();
   wait_cycles(40);
   reset_dut(4);
   mem_config(100, 100, 2, 8);
+  check_idle_after_reset("reset in traffic");
   a = rand_addr(64);
   for (int unsigned b = 0; b < 64; b++) u_mem.mem[a+b] = 8'($urandom);
   send_desc(1, a);
@@ -616,6 +831,7 @@ initial begin
   foreach (xread_forbidden[i, j]) xread_forbidden[i][j] = 0;
   foreach (xwr_valid[i]) xwr_valid[i] = 1'b0;
   reset_dut(5);
+  check_idle_after_reset("first reset");
   test_desc();
   test_prefetch(6, 0);
   test_prefetch(4, 1);
@@ -636,6 +852,15 @@ initial begin
   test_records();
   test_mixed();
   test_mixed();
+  test_interleave();
+  test_error_pair();
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int stall = 0; stall < 3; stall++) begin
+      test_overrun(msv_export_e'(kind), 1'b0, stall_e'(stall), stall == 1);
+    end
+  end
+  test_overrun(EXPORT_U, 1'b1, STALL_W, 1'b0);
+  test_overrun(EXPORT_U, 1'b1, STALL_AW, 1'b1);
   test_reset();
   check(u_mem.errors == 0, $sformatf("memory model saw %0d protocol errors", u_mem.errors));
   check(chbuf_bad == 0, $sformatf("%0d bad channel buffer writes of %0d", chbuf_bad, chbuf_writes));

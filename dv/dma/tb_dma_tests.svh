@@ -29,8 +29,13 @@ logic [63:0] xshadow[3][2][U_WORDS];
 bit xread_forbidden[3][2];
 int unsigned xread_bad = 0;
 
-// Expected export bytes
+// Expected export bytes, and those that must be written even when other exports overrun
 logic [7:0] expect_bytes[addr_t];
+bit must_bytes[addr_t];
+bit put_required = 0;
+
+// Bus error reports of both directions in one cycle
+int unsigned buserr_pairs = 0;
 
 function automatic void check(bit ok, string what);
   if (ok) begin
@@ -58,7 +63,10 @@ always @(posedge clk) begin
     if (pf_rsp_valid) pf_rsps.push_back(pf_rsp);
     if (exp_rsp_valid) exp_rsps.push_back(exp_rsp);
     if (rec_rsp_valid) rec_rsps.push_back(rec_rsp);
-    if (buserr_valid) buserr_rpts.push_back(buserr);
+    // A read and a write report of one cycle are logged read first
+    if (rd_buserr_valid) buserr_rpts.push_back(rd_buserr);
+    if (wr_buserr_valid) buserr_rpts.push_back(wr_buserr);
+    if (rd_buserr_valid && wr_buserr_valid) buserr_pairs++;
     if (chbuf_wr_valid) begin
       int owner;
       logic [AXI_DATA_W-1:0] want;
@@ -115,9 +123,10 @@ task automatic send_desc(int unsigned ring, addr_t a);
 endtask
 
 task automatic send_pf(int unsigned slot, addr_t a, longint unsigned stride, int unsigned m,
-                       int unsigned k, int unsigned granule);
+                       int unsigned k, int unsigned granule, int unsigned ring = 0);
   @(negedge clk);
   pf_req.slot = SLOT_W'(slot);
+  pf_req.ring = RING_W'(ring);
   pf_req.in_addr = a;
   pf_req.in_stride = 32'(stride);
   pf_req.m = M_W'(m);
@@ -142,6 +151,8 @@ task automatic send_exp(msv_exp_req_t r);
   exp_req_valid = 1'b1;
   hold_until(exp_req_ready);
   exp_req_valid = 1'b0;
+  // The bank belongs to this export from here on
+  xread_forbidden[int'(r.kind)][r.bank] = 0;
 endtask
 
 task automatic send_abort(msv_export_e kind, bit bank);
@@ -257,7 +268,10 @@ endtask
 
 // Expected bytes of an export, from the address table of the interface specification
 function automatic void put_bytes(addr_t a, logic [63:0] v, int unsigned n);
-  for (int unsigned i = 0; i < n; i++) expect_bytes[a+i] = v[8*i+:8];
+  for (int unsigned i = 0; i < n; i++) begin
+    expect_bytes[a+i] = v[8*i+:8];
+    if (put_required) must_bytes[a+i] = 1;
+  end
 endfunction
 
 function automatic void expect_export(msv_exp_req_t r);
@@ -333,7 +347,7 @@ function automatic void check_written(string what, bit all_required);
   extra   = 0;
   foreach (expect_bytes[a]) begin
     if (!u_mem.written.exists(a)) begin
-      if (all_required) missing++;
+      if (all_required || must_bytes.exists(a)) missing++;
     end else if (u_mem.mem[a] !== expect_bytes[a]) begin
       wrong++;
       if (wrong < 4)
@@ -354,6 +368,7 @@ endfunction
 function automatic void clear_written();
   u_mem.written.delete();
   expect_bytes.delete();
+  must_bytes.delete();
 endfunction
 
 function automatic void own_rows(int unsigned slot, addr_t a, longint unsigned stride,
@@ -407,10 +422,15 @@ endfunction
 
 function automatic void mem_config(int unsigned ready_pct, int unsigned valid_pct,
                                    int unsigned lat_min, int unsigned lat_max);
-  u_mem.ready_pct = ready_pct;
-  u_mem.valid_pct = valid_pct;
-  u_mem.lat_min   = lat_min;
-  u_mem.lat_max   = lat_max;
+  u_mem.ar_ready_pct = ready_pct;
+  u_mem.aw_ready_pct = ready_pct;
+  u_mem.w_ready_pct = ready_pct;
+  u_mem.r_valid_pct = valid_pct;
+  u_mem.b_valid_pct = valid_pct;
+  u_mem.lat_min = lat_min;
+  u_mem.lat_max = lat_max;
+  u_mem.b_lat_min = lat_min;
+  u_mem.b_lat_max = lat_max;
 endfunction
 
 `include "tb_dma_seq.svh"

@@ -39,8 +39,10 @@ module msv_cmd
     input  logic                         dma_cmd_rec_req_ready,
     input  msv_rec_rsp_t                 dma_cmd_rec_rsp,
     input  logic                         dma_cmd_rec_rsp_valid,
-    input  logic                         dma_cmd_buserr_valid,
-    input  msv_buserr_t                  dma_cmd_buserr,
+    input  logic                         dma_cmd_rd_buserr_valid,
+    input  msv_buserr_t                  dma_cmd_rd_buserr,
+    input  logic                         dma_cmd_wr_buserr_valid,
+    input  msv_buserr_t                  dma_cmd_wr_buserr,
     output logic                         cmd_gram_start,
     output msv_job_t                     cmd_gram_job,
     input  logic                         gram_hh_start,
@@ -193,14 +195,15 @@ module msv_cmd
       .jobs_cnt_trunc_add     (jobs_cnt_trunc_add)
   );
 
-  // Bus error capture
+  // Bus error capture. A read and a write error of one cycle are taken read first, so the
+  // registers keep the write. Each still reaches its own job through its response.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buserr_seen_q <= 1'b0;
       buserr_q      <= '0;
-    end else if (dma_cmd_buserr_valid) begin
+    end else if (dma_cmd_rd_buserr_valid || dma_cmd_wr_buserr_valid) begin
       buserr_seen_q <= 1'b1;
-      buserr_q      <= dma_cmd_buserr;
+      buserr_q      <= dma_cmd_wr_buserr_valid ? dma_cmd_wr_buserr : dma_cmd_rd_buserr;
     end
   end
 

@@ -159,6 +159,7 @@ module msv_cmd_jobs
   logic exp_load;
   logic [TRACKER_W-1:0] exp_pick;
   logic exp_pick_valid;
+  logic [TRACKERS-1:0] track_responded;
   logic [TRACKERS-1:0] track_expired;
   logic [TRACKERS-1:0] track_drop;
   logic abort_fire;
@@ -249,6 +250,7 @@ module msv_cmd_jobs
   always_ff @(posedge clk) begin
     if (pf_issue) begin
       pf_req_q.slot <= pf_slot;
+      pf_req_q.ring <= entry_q[pf_slot].ring;
       pf_req_q.in_addr <= entry_q[pf_slot].desc.in_addr;
       pf_req_q.in_stride <= entry_q[pf_slot].desc.in_stride;
       pf_req_q.m <= M_W'(entry_q[pf_slot].desc.m);
@@ -295,12 +297,14 @@ module msv_cmd_jobs
 
   assign pend_overwrite = |(pend_set & pend_q);
 
-  // Reservation end of each bank in use
+  // Reservation end of each bank in use. A response releases a bank only when it comes from the
+  // job that holds it, because an older export of the same bank that overran can still be
+  // answering after the bank has passed to a newer job.
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
-      track_expired[i] = track_q[i] && cycle_ge(time_now, track_end_q[i]) &&
-          !(dma_cmd_exp_rsp_valid &&
-            (tracker(dma_cmd_exp_rsp.kind, entry_q[dma_cmd_exp_rsp.slot].seq[0]) == TRACKER_W'(i)));
+      track_responded[i] = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == track_slot_q[i]) &&
+          (tracker(dma_cmd_exp_rsp.kind, entry_q[dma_cmd_exp_rsp.slot].seq[0]) == TRACKER_W'(i));
+      track_expired[i] = track_q[i] && cycle_ge(time_now, track_end_q[i]) && !track_responded[i];
       track_drop[i] = track_expired[i] && pend_q[i] && !(exp_valid_q && (exp_index_q == TRACKER_W'(i)));
     end
     abort_fire  = 1'b0;
@@ -350,9 +354,8 @@ module msv_cmd_jobs
       for (int i = 0; i < TRACKERS; i++) begin
         logic accepted;
         logic responded;
-        accepted = exp_valid_q && dma_cmd_exp_req_ready && (exp_index_q == TRACKER_W'(i));
-        responded = dma_cmd_exp_rsp_valid &&
-            (tracker(dma_cmd_exp_rsp.kind, entry_q[dma_cmd_exp_rsp.slot].seq[0]) == TRACKER_W'(i));
+        accepted  = exp_valid_q && dma_cmd_exp_req_ready && (exp_index_q == TRACKER_W'(i));
+        responded = track_responded[i];
         if (pend_set[i]) begin
           pend_q[i] <= 1'b1;
           pend_slot_q[i] <= pend_set_slot[i];
@@ -384,6 +387,7 @@ module msv_cmd_jobs
       kind = msv_export_e'(exp_pick[TRACKER_W-1:1]);
       exp_req_q <= '0;
       exp_req_q.slot <= pend_slot_q[exp_pick];
+      exp_req_q.ring <= e.ring;
       exp_req_q.kind <= kind;
       exp_req_q.bank <= exp_pick[0];
       exp_req_q.m <= M_W'(e.desc.m);

@@ -105,9 +105,11 @@ module msv_dma
     input  logic        [AXI_DATA_W-1:0] xsv_dma_rd_data,
     input  logic        [AXI_DATA_W-1:0] xu_dma_rd_data,
 
-    // Bus errors
-    output logic        dma_cmd_buserr_valid,
-    output msv_buserr_t dma_cmd_buserr
+    // Bus errors, one report port per direction
+    output logic        dma_cmd_rd_buserr_valid,
+    output msv_buserr_t dma_cmd_rd_buserr,
+    output logic        dma_cmd_wr_buserr_valid,
+    output msv_buserr_t dma_cmd_wr_buserr
 );
 
   // Fixed burst attributes
@@ -133,11 +135,6 @@ module msv_dma
   logic                               wr_wsched_done_valid;
   logic            [   EXP_IDX_W-1:0] wr_wsched_done_entry;
   logic                               wr_wsched_done_error;
-
-  logic                               rd_buserr_valid;
-  msv_buserr_t                        rd_buserr;
-  logic                               wr_buserr_valid;
-  msv_buserr_t                        wr_buserr;
 
   assign axi_awid = ID_WRITE;
   assign axi_awsize = AXSIZE_32B;
@@ -206,8 +203,8 @@ module msv_dma
       .dma_chbuf_wr_row      (dma_chbuf_wr_row),
       .dma_chbuf_wr_part     (dma_chbuf_wr_part),
       .dma_chbuf_wr_data     (dma_chbuf_wr_data),
-      .rd_buserr_valid       (rd_buserr_valid),
-      .rd_buserr             (rd_buserr)
+      .rd_buserr_valid       (dma_cmd_rd_buserr_valid),
+      .rd_buserr             (dma_cmd_rd_buserr)
   );
 
   // Write scheduling
@@ -269,14 +266,8 @@ module msv_dma
       .xgram_dma_rd_data    (xgram_dma_rd_data),
       .xsv_dma_rd_data      (xsv_dma_rd_data),
       .xu_dma_rd_data       (xu_dma_rd_data),
-      .wr_buserr_valid      (wr_buserr_valid),
-      .wr_buserr            (wr_buserr)
+      .wr_buserr_valid      (dma_cmd_wr_buserr_valid),
+      .wr_buserr            (dma_cmd_wr_buserr)
   );
-
-  // Bus error report
-  // A write response and a read beat can fail in the same cycle. The write response is
-  // reported and the read error is dropped, because the capture registers hold only the latest.
-  assign dma_cmd_buserr_valid = wr_buserr_valid || rd_buserr_valid;
-  assign dma_cmd_buserr = wr_buserr_valid ? wr_buserr : rd_buserr;
 
 endmodule

@@ -1,6 +1,7 @@
 // AXI4 master and request port checker for msv_dma
 module msv_dma_chk
   import msv_pkg::*;
+  import msv_dma_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -50,11 +51,29 @@ module msv_dma_chk
     input logic dma_xbuf_rd_valid,
     input logic dma_chbuf_wr_valid,
 
-    input logic       dma_cmd_buserr_valid,
-    input logic [1:0] dma_cmd_buserr_resp
+    // Export entries and their buffer reads
+    input msv_exp_abort_t                  cmd_dma_exp_abort,
+    input logic                            cmd_dma_exp_abort_valid,
+    input logic            [EXP_IDX_W-1:0] alloc_idx,
+    input logic                            entry_valid            [EXP_ENTRIES],
+    input logic                            entry_aborted          [EXP_ENTRIES],
+    input logic                            entry_issued           [EXP_ENTRIES],
+    input logic                            wsched_wr_valid,
+    // Only the record, entry, kind and bank fields of the bursts are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input msv_dma_wburst_t                 wsched_wr_burst,
+    input logic                            wq_pop,
+    input msv_dma_wburst_t                 wq_head,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input msv_export_e                     dma_xbuf_rd_kind,
+    input logic                            dma_xbuf_rd_bank,
+
+    input logic       dma_cmd_rd_buserr_valid,
+    input logic [1:0] dma_cmd_rd_buserr_resp,
+    input logic       dma_cmd_wr_buserr_valid,
+    input logic [1:0] dma_cmd_wr_buserr_resp
 );
 
-  localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned WRITES_MAX = 16;
 
   int unsigned reads_open;
@@ -76,17 +95,120 @@ module msv_dma_chk
   end
   /* verilator lint_on SYNCASYNCNET */
 
-  // Bus error reports
-  a_buserr_not_okay :
+  // Bus error reports, each after a beat or response of its own direction
+  a_rd_buserr_not_okay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dma_cmd_buserr_valid |-> (dma_cmd_buserr_resp != 2'b00))
-  else $error("%m: bus error report with an OKAY response");
+    dma_cmd_rd_buserr_valid |-> (dma_cmd_rd_buserr_resp != 2'b00))
+  else $error("%m: read bus error report with an OKAY response");
 
-  a_buserr_after_response :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_buserr_valid |-> $past(
-      (axi_rvalid && axi_rready) || (axi_bvalid && axi_bready)
+  a_wr_buserr_not_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_cmd_wr_buserr_valid |-> (dma_cmd_wr_buserr_resp != 2'b00))
+  else $error("%m: write bus error report with an OKAY response");
+
+  a_rd_buserr_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_rd_buserr_valid |-> $past(
+      axi_rvalid && axi_rready
   ))
-  else $error("%m: bus error report without a read beat or write response before it");
+  else $error("%m: read bus error report without a read beat before it");
+
+  a_wr_buserr_after_response :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_wr_buserr_valid |-> $past(
+      axi_bvalid && axi_bready
+  ))
+  else $error("%m: write bus error report without a write response before it");
+
+  // Export bank ownership. A bank belongs to the export of it that was accepted last, from its
+  // acceptance until an abort of that bank. Every beat read from a bank must be read for its
+  // owner, and an export is accepted only when no earlier export of its bank has beats left to
+  // read, unless that one was aborted.
+  localparam int unsigned KINDS = 3;
+  localparam int unsigned WQ_BURSTS_MAX = 4;
+
+  logic [EXP_IDX_W-1:0] bank_owner[KINDS][2];
+  logic bank_released[KINDS][2];
+  msv_export_e entry_kind[EXP_ENTRIES];
+  logic entry_bank[EXP_ENTRIES];
+  logic [2:0] entry_queued[EXP_ENTRIES];
+  logic [EXP_ENTRIES-1:0] entry_reading;
+  logic [EXP_ENTRIES-1:0] entry_same_bank;
+  logic exp_accept;
+
+  assign exp_accept = cmd_dma_exp_req_valid && dma_cmd_exp_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < KINDS; k++) begin
+        for (int b = 0; b < 2; b++) begin
+          bank_owner[k][b] <= '0;
+          bank_released[k][b] <= 1'b1;
+        end
+      end
+      for (int e = 0; e < EXP_ENTRIES; e++) begin
+        entry_kind[e]   <= EXPORT_GRAM;
+        entry_bank[e]   <= 1'b0;
+        entry_queued[e] <= '0;
+      end
+    end else begin
+      if (cmd_dma_exp_abort_valid) begin
+        bank_released[int'(cmd_dma_exp_abort.kind)][cmd_dma_exp_abort.bank] <= 1'b1;
+      end
+      if (exp_accept) begin
+        bank_owner[int'(cmd_dma_exp_req.kind)][cmd_dma_exp_req.bank] <= alloc_idx;
+        bank_released[int'(cmd_dma_exp_req.kind)][cmd_dma_exp_req.bank] <= 1'b0;
+        entry_kind[alloc_idx] <= cmd_dma_exp_req.kind;
+        entry_bank[alloc_idx] <= cmd_dma_exp_req.bank;
+      end
+      for (int e = 0; e < EXP_ENTRIES; e++) begin
+        entry_queued[e] <= entry_queued[e]
+            + 3'(wsched_wr_valid && !wsched_wr_burst.record && (wsched_wr_burst.entry == EXP_IDX_W'(e)))
+            - 3'(wq_pop && !wq_head.record && (wq_head.entry == EXP_IDX_W'(e)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < EXP_ENTRIES; e++) begin
+      entry_reading[e] = entry_valid[e] && !entry_aborted[e] &&
+          (!entry_issued[e] || (entry_queued[e] != '0));
+      entry_same_bank[e] = (entry_kind[e] == cmd_dma_exp_req.kind) &&
+          (entry_bank[e] == cmd_dma_exp_req.bank);
+    end
+  end
+
+  a_xbuf_read_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_xbuf_rd_valid |-> !wq_head.record && (wq_head.kind == dma_xbuf_rd_kind) &&
+      (wq_head.bank == dma_xbuf_rd_bank) &&
+      (bank_owner[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] == wq_head.entry) &&
+      !bank_released[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] &&
+      !(cmd_dma_exp_abort_valid && (cmd_dma_exp_abort.kind == dma_xbuf_rd_kind) &&
+        (cmd_dma_exp_abort.bank == dma_xbuf_rd_bank)))
+  else
+    $error(
+        "%m: entry %0d reads export %0d bank %0d, which belongs to entry %0d%s",
+        wq_head.entry,
+        dma_xbuf_rd_kind,
+        dma_xbuf_rd_bank,
+        bank_owner[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank],
+        bank_released[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] ? " and was aborted" : ""
+    );
+
+  a_exp_bank_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      exp_accept |-> ((entry_reading & entry_same_bank) == '0))
+  else
+    $error(
+        "%m: export %0d bank %0d accepted while an earlier export of the bank still reads",
+        cmd_dma_exp_req.kind,
+        cmd_dma_exp_req.bank
+    );
+
+  for (genvar e = 0; e < EXP_ENTRIES; e++) begin : g_entry_queued
+    a_entry_queued_range :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_queued[e]) <= WQ_BURSTS_MAX)
+    else $error("%m: entry %0d burst count wrapped", e);
+  end
 
   // Response ready outside reset
   a_ready_high :
@@ -250,46 +372,60 @@ module msv_dma_chk
 endmodule
 
 bind msv_dma msv_dma_chk u_dma_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .axi_awid              (axi_awid),
-    .axi_awaddr            (axi_awaddr),
-    .axi_awlen             (axi_awlen),
-    .axi_awsize            (axi_awsize),
-    .axi_awburst           (axi_awburst),
-    .axi_awvalid           (axi_awvalid),
-    .axi_awready           (axi_awready),
-    .axi_wdata             (axi_wdata),
-    .axi_wstrb             (axi_wstrb),
-    .axi_wlast             (axi_wlast),
-    .axi_wvalid            (axi_wvalid),
-    .axi_wready            (axi_wready),
-    .axi_bvalid            (axi_bvalid),
-    .axi_bready            (axi_bready),
-    .axi_arid              (axi_arid),
-    .axi_araddr            (axi_araddr),
-    .axi_arlen             (axi_arlen),
-    .axi_arsize            (axi_arsize),
-    .axi_arburst           (axi_arburst),
-    .axi_arvalid           (axi_arvalid),
-    .axi_arready           (axi_arready),
-    .axi_rlast             (axi_rlast),
-    .axi_rvalid            (axi_rvalid),
-    .axi_rready            (axi_rready),
-    .cmd_dma_desc_req      (cmd_dma_desc_req),
-    .cmd_dma_desc_req_valid(cmd_dma_desc_req_valid),
-    .dma_cmd_desc_req_ready(dma_cmd_desc_req_ready),
-    .cmd_dma_pf_req        (cmd_dma_pf_req),
-    .cmd_dma_pf_req_valid  (cmd_dma_pf_req_valid),
-    .dma_cmd_pf_req_ready  (dma_cmd_pf_req_ready),
-    .cmd_dma_exp_req       (cmd_dma_exp_req),
-    .cmd_dma_exp_req_valid (cmd_dma_exp_req_valid),
-    .dma_cmd_exp_req_ready (dma_cmd_exp_req_ready),
-    .cmd_dma_rec_req       (cmd_dma_rec_req),
-    .cmd_dma_rec_req_valid (cmd_dma_rec_req_valid),
-    .dma_cmd_rec_req_ready (dma_cmd_rec_req_ready),
-    .dma_xbuf_rd_valid     (dma_xbuf_rd_valid),
-    .dma_chbuf_wr_valid    (dma_chbuf_wr_valid),
-    .dma_cmd_buserr_valid  (dma_cmd_buserr_valid),
-    .dma_cmd_buserr_resp   (dma_cmd_buserr.resp)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .axi_awid               (axi_awid),
+    .axi_awaddr             (axi_awaddr),
+    .axi_awlen              (axi_awlen),
+    .axi_awsize             (axi_awsize),
+    .axi_awburst            (axi_awburst),
+    .axi_awvalid            (axi_awvalid),
+    .axi_awready            (axi_awready),
+    .axi_wdata              (axi_wdata),
+    .axi_wstrb              (axi_wstrb),
+    .axi_wlast              (axi_wlast),
+    .axi_wvalid             (axi_wvalid),
+    .axi_wready             (axi_wready),
+    .axi_bvalid             (axi_bvalid),
+    .axi_bready             (axi_bready),
+    .axi_arid               (axi_arid),
+    .axi_araddr             (axi_araddr),
+    .axi_arlen              (axi_arlen),
+    .axi_arsize             (axi_arsize),
+    .axi_arburst            (axi_arburst),
+    .axi_arvalid            (axi_arvalid),
+    .axi_arready            (axi_arready),
+    .axi_rlast              (axi_rlast),
+    .axi_rvalid             (axi_rvalid),
+    .axi_rready             (axi_rready),
+    .cmd_dma_desc_req       (cmd_dma_desc_req),
+    .cmd_dma_desc_req_valid (cmd_dma_desc_req_valid),
+    .dma_cmd_desc_req_ready (dma_cmd_desc_req_ready),
+    .cmd_dma_pf_req         (cmd_dma_pf_req),
+    .cmd_dma_pf_req_valid   (cmd_dma_pf_req_valid),
+    .dma_cmd_pf_req_ready   (dma_cmd_pf_req_ready),
+    .cmd_dma_exp_req        (cmd_dma_exp_req),
+    .cmd_dma_exp_req_valid  (cmd_dma_exp_req_valid),
+    .dma_cmd_exp_req_ready  (dma_cmd_exp_req_ready),
+    .cmd_dma_rec_req        (cmd_dma_rec_req),
+    .cmd_dma_rec_req_valid  (cmd_dma_rec_req_valid),
+    .dma_cmd_rec_req_ready  (dma_cmd_rec_req_ready),
+    .dma_xbuf_rd_valid      (dma_xbuf_rd_valid),
+    .dma_chbuf_wr_valid     (dma_chbuf_wr_valid),
+    .cmd_dma_exp_abort      (cmd_dma_exp_abort),
+    .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
+    .alloc_idx              (u_wsched.alloc_idx),
+    .entry_valid            (u_wsched.entry_valid),
+    .entry_aborted          (u_wsched.entry_aborted),
+    .entry_issued           (u_wsched.entry_issued),
+    .wsched_wr_valid        (wsched_wr_valid),
+    .wsched_wr_burst        (wsched_wr_burst),
+    .wq_pop                 (u_wr.beat_go && u_wr.beat_last),
+    .wq_head                (u_wr.wq_head),
+    .dma_xbuf_rd_kind       (dma_xbuf_rd_kind),
+    .dma_xbuf_rd_bank       (dma_xbuf_rd_bank),
+    .dma_cmd_rd_buserr_valid(dma_cmd_rd_buserr_valid),
+    .dma_cmd_rd_buserr_resp (dma_cmd_rd_buserr.resp),
+    .dma_cmd_wr_buserr_valid(dma_cmd_wr_buserr_valid),
+    .dma_cmd_wr_buserr_resp (dma_cmd_wr_buserr.resp)
 );

@@ -113,6 +113,7 @@ module msv_dma_pfq
 
   assign pfq_rd_valid = issue_loaded && !issue_stop;
   assign pfq_rd_len = 8'(burst_beats - ROW_BEATS_W'(1));
+  assign pfq_rd_info.ring = entry_req[issue_idx].ring;
   assign pfq_rd_info.entry = issue_idx;
   assign pfq_rd_info.row = CHBUF_ROW_W'((CHBUF_ROW_W'(entry_req[issue_idx].granule) << GRANULE_SHIFT)
       + CHBUF_ROW_W'(issue_row));

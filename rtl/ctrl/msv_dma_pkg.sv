@@ -56,6 +56,7 @@ package msv_dma_pkg;
 
   // Channel read burst, where its beats land
   typedef struct packed {
+    logic [RING_W-1:0] ring;
     logic [PF_IDX_W-1:0] entry;
     logic [CHBUF_ROW_W-1:0] row;
     logic [ROW_PART_W-1:0] part;

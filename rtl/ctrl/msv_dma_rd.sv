@@ -282,7 +282,6 @@ module msv_dma_rd
     end
   end
 
-  // Channel reads report ring 0 because the prefetch request carries no ring.
   always_ff @(posedge clk) begin
     if (desc_first_error) begin
       rd_buserr.addr   <= desc_head[ADDR_W+RING_W-1:RING_W];
@@ -292,7 +291,7 @@ module msv_dma_rd
     end else if (chan_first_error) begin
       rd_buserr.addr   <= chan_info_bits[ADDR_W+INFO_W-1:INFO_W];
       rd_buserr.source <= BUSERR_SRC_CHANNEL;
-      rd_buserr.ring   <= '0;
+      rd_buserr.ring   <= chan_info_head.ring;
       rd_buserr.resp   <= axi_rresp;
     end
   end

@@ -50,6 +50,7 @@ module msv_dma_wsched
   // Export entry state
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [RING_W-1:0] ring;
     msv_export_e kind;
     logic bank;
     logic [ADDR_W-1:0] seg_addr;
@@ -144,6 +145,7 @@ module msv_dma_wsched
 
     setup = '0;
     setup.slot = cmd_dma_exp_req.slot;
+    setup.ring = cmd_dma_exp_req.ring;
     setup.kind = cmd_dma_exp_req.kind;
     setup.bank = cmd_dma_exp_req.bank;
     setup.seg_addr = cmd_dma_exp_req.addr;
@@ -258,6 +260,7 @@ module msv_dma_wsched
       wsched_wr_burst.len = WLEN_W'(1);
       wsched_wr_burst.last_bytes = BYTES_W'(AXI_BEAT_BYTES);
     end else begin
+      wsched_wr_burst.ring = entry[EXP_IDX_W'(grant_idx)].ring;
       wsched_wr_burst.entry = EXP_IDX_W'(grant_idx);
       wsched_wr_burst.kind = entry[EXP_IDX_W'(grant_idx)].kind;
       wsched_wr_burst.bank = entry[EXP_IDX_W'(grant_idx)].bank;
