@@ -11,7 +11,7 @@ export TMPDIR ?= /tmp
 
 # The per-build targets are pattern rules, which make skips when they are marked phony,
 # so they are forced instead
-.PHONY: help lint lint-verilator lint-slang elab test test-quick mutants clean FORCE
+.PHONY: help lint lint-verilator lint-slang lint-format elab test test-quick mutants clean FORCE
 FORCE:
 
 help:
@@ -22,7 +22,7 @@ help:
 	@echo "make mutants run the mutant table against its tests"
 
 # Lint
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
@@ -34,6 +34,14 @@ lint-slang: $(addprefix lint-slang-,$(BUILDS))
 
 lint-slang-%: FORCE
 	$(SLANG) -q --top msv_top -f rtl/builds/msv_$*.f $(CHECKERS)
+
+# Every RTL file must be as verible-verilog-format writes it with its default flags
+RTL_SOURCES := $(sort $(shell find rtl -name '*.sv'))
+
+lint-format:
+	@status=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
 
 # Elaboration
 # The M_MAX 32 and 64 builds differ from the default one only in memory depths and

@@ -11,6 +11,7 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOGS = os.path.join(ROOT, "build", "regress")
 SUMMARY = re.compile(r"(\d+) passed, (\d+) failed")
+TIERS = ["ci", "full"]
 
 
 def read_list(path):
@@ -59,34 +60,81 @@ def run(entry, timeout):
     return name, ok, checks, code, time.time() - start, log
 
 
+def read_tb_list(path, tier, build):
+    """Top-level runs, one a line: tier, build, test, seed and optional plusargs."""
+    entries = []
+    for number, line in enumerate(open(path), 1):
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) < 4 or fields[0] not in TIERS or not fields[3].isdigit():
+            raise SystemExit("%s:%d: expected <tier> <build> <test> <seed> [+plusargs]" % (path, number))
+        line_tier, line_build, test, seed = fields[:4]
+        plusargs = fields[4:]
+        if TIERS.index(line_tier) > TIERS.index(tier) or (build and line_build != build):
+            continue
+        name = "tb/%s/%s/%s" % (line_build, test, seed)
+        if plusargs:
+            name += "/" + "_".join(arg.lstrip("+") for arg in plusargs)
+        command = "make -s tb-run BUILD=%s TEST=%s SEED=%s PLUSARGS='%s'" % (line_build, test, seed, " ".join(plusargs))
+        entries.append((name, command, line_build))
+    return entries
+
+
+def run_build(entry):
+    name, command = entry
+    start = time.time()
+    result = subprocess.run(command, shell=True, cwd=ROOT, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    with open(os.path.join(LOGS, name.replace("/", "_") + ".log"), "w") as handle:
+        handle.write(result.stdout)
+    return name, result.returncode == 0, time.time() - start, result.stdout
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--quick", action="store_true", help="unit tests only")
+    parser.add_argument("--tb-only", action="store_true", help="top-level runs only")
+    parser.add_argument("--tier", choices=TIERS, default="ci",
+                        help="top-level tier: ci, or full for every line")
+    parser.add_argument("--build", default="", help="top-level runs of this build only")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-jobs", type=int, default=3,
+                        help="testbench builds at once, each with TB_CXX_JOBS compile jobs")
     parser.add_argument("--timeout", type=int, default=3000)
     parser.add_argument("--only", default="", help="regular expression on test names")
     args = parser.parse_args()
 
     os.makedirs(LOGS, exist_ok=True)
-    builds = read_list(os.path.join(ROOT, "dv", "regress_builds.list"))
-    tests = read_list(os.path.join(ROOT, "dv", "regress.list"))
+    builds = [] if args.tb_only else read_list(os.path.join(ROOT, "dv", "regress_builds.list"))
+    tests = [] if args.tb_only else read_list(os.path.join(ROOT, "dv", "regress.list"))
     tb_list = os.path.join(ROOT, "dv", "tb", "regression.list")
-    if not args.quick and os.path.exists(tb_list):
-        for line in open(tb_list):
-            fields = line.split("#", 1)[0].split()
-            if len(fields) >= 2:
-                extra = " ".join(fields[2:])
-                tests.append(("tb/%s/%s" % (fields[0], fields[1]),
-                              "make -s tb-run TEST=%s SEED=%s PLUSARGS='%s'" % (fields[0], fields[1], extra)))
+    if not args.quick:
+        tb_runs = read_tb_list(tb_list, args.tier, args.build)
+        if args.only:
+            tb_runs = [entry for entry in tb_runs if re.search(args.only, entry[0])]
+        tb_builds = sorted(set(entry[2] for entry in tb_runs), key=lambda name: name != "default")
+        # The default build is the longest, so it starts first
+        builds += [("tb-build-%s" % name, "make -s tb-build BUILD=%s" % name) for name in tb_builds]
+        tests += [(name, command) for name, command, _ in tb_runs]
     if args.only:
         tests = [entry for entry in tests if re.search(args.only, entry[0])]
     known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
 
     failed = []
-    for name, command in builds:
-        print("build %s" % name, flush=True)
-        if subprocess.run(command, shell=True, cwd=ROOT).returncode != 0:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.build_jobs)) as pool:
+        for name, ok, seconds, output in pool.map(run_build, builds):
+            print("%-5s %-40s %6.1f s" % ("BUILT" if ok else "FAIL", name, seconds), flush=True)
+            if not ok:
+                print(output[-3000:])
+                failed.append(name)
+    # Runs of a testbench that did not build fail without starting, so make does not rebuild it per run
+    unbuilt = [name[len("tb-build-"):] for name in failed if name.startswith("tb-build-")]
+    for name, _ in tests:
+        if name.startswith("tb/") and name.split("/")[1] in unbuilt:
+            print("FAIL  %-40s testbench did not build" % name, flush=True)
             failed.append(name)
+    tests = [entry for entry in tests if entry[0] not in failed]
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for result in pool.map(lambda entry: run(entry, args.timeout), tests):
@@ -104,6 +152,9 @@ def main():
         print("known issue, still failing: %s (%s)" % (name, known[name]))
     for name in stale:
         print("known issue now passing, remove it from dv/known_failures.txt: %s" % name)
+    holes = os.path.join(ROOT, "build", "tb", "default", "logs")
+    if any(result[0].startswith("tb/default/") for result in results):
+        subprocess.run(["sh", "dv/tb/cover_holes.sh", "dv/tb/cover_points.list", holes], cwd=ROOT)
     for name in failed:
         print("failed: %s" % name)
     print("%d passed, %d failed" % (passed, len(failed)))

@@ -1,58 +1,73 @@
 # Top-level testbench of msv_top
 
 TB_DIR := dv/tb
-TB_BUILD := build/tb
+TB_BUILDS := default k8 k16 m32 m64
+BUILD ?= default
+TB_BUILD := build/tb/$(BUILD)
 TB_BIN := $(TB_BUILD)/obj/msv_tb_top
-TB_RTL_F ?= rtl/builds/msv_default.f
-TB_JOBS ?= 8
+TB_DUT := $(TB_BUILD)/dut
+TB_RTL_F := rtl/builds/msv_$(BUILD).f
 TB_MAX_CYCLES ?=
 TEST ?= single
 SEED ?= 1
+PLUSARGS ?=
 
 TB_SOURCES := $(TB_DIR)/msv_tb_if.sv $(TB_DIR)/msv_tb_pkg.sv $(TB_DIR)/msv_tb_top.sv
 TB_INCLUDES := $(wildcard $(TB_DIR)/*.svh) dv/model/msv_model_dpi.svh
 TB_MODEL_C_ALL = $(if $(MODEL_DPI_SRCS),$(MODEL_DPI_SRCS),$(abspath $(wildcard dv/model/*.c)))
 TB_RTL_FILES = $(shell find rtl -name '*.sv' -o -name '*.f')
 
-# Random initial state, assertions and timing. The model's C must not be contracted.
-TB_VERILATOR_FLAGS := --cc --exe --main --timing --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-TIMESCALEMOD \
+# Random initial state and assertions in both halves of the build
+TB_COMMON_FLAGS := --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-TIMESCALEMOD
+
+# The model's C must not be contracted
+TB_VERILATOR_FLAGS := --cc --exe --main --timing $(TB_COMMON_FLAGS) \
   -CFLAGS "-ffp-contract=off -fno-math-errno -I$(abspath dv/model)" \
   +incdir+$(TB_DIR) +incdir+dv/model --top-module msv_tb_top
 
-# The generated C++ of the full design is large, so its optimization is kept low and Verilator
-# exits before the compile starts, to bound the build's time and memory
 TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-TB_CXX_JOBS ?= 4
+TB_CXX_JOBS ?= 2
 
-.PHONY: tb-build tb-run tb-test tb-latency tb-lint
+.PHONY: tb-build tb-build-all tb-run tb-test tb-regress tb-latency tb-lint
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SOURCES) $(TB_INCLUDES) $(TB_RTL_FILES) $(wildcard dv/model/*.c dv/model/*.h)
+tb-build-all:
+	@for build in $(TB_BUILDS); do $(MAKE) -s tb-build BUILD=$$build || exit 1; done
+
+# The design is verilated on its own into a library, with every lane of a replicated
+# lane module sharing one compiled hierarchical block (dv/tb/msv_tb_hier.vlt). Verilator
+# refuses hierarchical blocks under --timing when the testbench classes are in the same
+# run, so only the testbench is verilated with --timing, around the library's wrapper.
+$(TB_DUT)/libmsv_top.a: $(TB_RTL_FILES) $(TB_DIR)/msv_tb_hier.vlt
+	@rm -rf $(TB_DUT)
 	@mkdir -p $(TB_BUILD)
-	verilator $(TB_VERILATOR_FLAGS) --Mdir $(TB_BUILD)/obj -f $(TB_RTL_F) \
-	  $(TB_SOURCES) $(TB_MODEL_C_ALL) -o msv_tb_top > $(TB_BUILD)/build.log 2>&1 \
-	  || (tail -60 $(TB_BUILD)/build.log; exit 1)
+	verilator --cc $(TB_COMMON_FLAGS) --hierarchical $(TB_DIR)/msv_tb_hier.vlt \
+	  --lib-create msv_top --prefix Vmsv_dut --top-module msv_top --Mdir $(TB_DUT) \
+	  -f $(TB_RTL_F) > $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
+	$(MAKE) -C $(TB_DUT) -f Vmsv_dut_hier.mk hier_build -j $(TB_CXX_JOBS) $(TB_OPT) \
+	  >> $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
+
+$(TB_BIN): $(TB_DUT)/libmsv_top.a $(TB_SOURCES) $(TB_INCLUDES) $(wildcard dv/model/*.c dv/model/*.h)
+	@rm -rf $(TB_BUILD)/obj
+	verilator $(TB_VERILATOR_FLAGS) --Mdir $(TB_BUILD)/obj $(shell grep -h '^+define' $(TB_RTL_F)) \
+	  rtl/msv_pkg.sv rtl/msv_sched_pkg.sv $(TB_DUT)/msv_top.sv $(TB_SOURCES) $(TB_MODEL_C_ALL) \
+	  $(abspath $(TB_DUT)/libmsv_top.a) $(abspath $(wildcard $(TB_DUT)/V*/lib*.a)) -o msv_tb_top \
+	  >> $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
 	$(MAKE) -C $(TB_BUILD)/obj -f Vmsv_tb_top.mk -j $(TB_CXX_JOBS) $(TB_OPT) >> $(TB_BUILD)/build.log 2>&1 \
 	  || (tail -60 $(TB_BUILD)/build.log; exit 1)
 
 # One test; the last line of its log must report no failure
 tb-run: $(TB_BIN)
-	@$(TB_DIR)/run_test.sh $(TB_BIN) $(TEST) $(SEED) $(TB_BUILD)/logs $(TB_MAX_CYCLES)
+	@$(TB_DIR)/run_test.sh $(TB_BIN) $(TEST) $(SEED) $(TB_BUILD)/logs "$(TB_MAX_CYCLES)" $(PLUSARGS)
 
-TB_REGRESSION := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' -e 's/  */:/' $(TB_DIR)/regression.list)
+# Every line of dv/tb/regression.list (both tiers) of one build, or of all builds
+tb-test:
+	python3 dv/regress.py --tb-only --tier full --build $(BUILD)
 
-tb-test: $(TB_BIN)
-	@rm -rf $(TB_BUILD)/logs
-	@mkdir -p $(TB_BUILD)/logs
-	@printf '%s\n' $(TB_REGRESSION) | xargs -P $(TB_JOBS) -I{} sh -c \
-	  'test=$${1%%:*}; seed=$${1##*:}; $(TB_DIR)/run_test.sh $(TB_BIN) $$test $$seed $(TB_BUILD)/logs' sh {} \
-	  > $(TB_BUILD)/regression.txt; status=$$?; \
-	  sort $(TB_BUILD)/regression.txt; \
-	  $(TB_DIR)/cover_holes.sh $(TB_DIR)/cover_points.list $(TB_BUILD)/logs; \
-	  echo "$$(grep -c '^PASS' $(TB_BUILD)/regression.txt) passed, $$(grep -vc '^PASS' $(TB_BUILD)/regression.txt) failed"; \
-	  exit $$status
+tb-regress:
+	python3 dv/regress.py --tb-only --tier full
 
 # The requirements' counts: 2,000 random and 200 degenerate channels per shape
 tb-latency: $(TB_BIN)
