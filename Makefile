@@ -44,21 +44,24 @@ lint-format:
 	done; exit $$status
 
 # Elaboration
-# The M_MAX 32 and 64 builds differ from the default one only in memory depths and
-# counter widths, and each full-width elaboration takes about 12 GB
-ELAB_BUILDS := default k8 k16
+# Every shipped build is elaborated. A flattened K_MAX 32 build does not fit in the
+# machine's memory, so those three are checked module by module (doc/verification.rst,
+# section Continuous integration), and the flattened K_MAX 8 and 16 builds find the
+# loops that cross units. Every build but K_MAX 8 needs more than 6 GB and takes the
+# lock, so make -j runs at most one of them beside the K_MAX 8 build.
+ELAB_BUILDS := default k8 k16 m32 m64
+ELAB_FLAT_BUILDS := k8 k16
+ELAB_SMALL_BUILDS := k8
+ELAB_LOCK := build/elab/big.lock
 
 elab: $(addprefix elab-,$(ELAB_BUILDS))
 
-# The K_MAX = 32 builds are too large to flatten in the machine's memory, so they are
-# checked module by module; the flattened K_MAX 8 and 16 builds find loops across units
-ELAB_FLAT_BUILDS := k8 k16
-
 elab-%: FORCE
 	@mkdir -p build/elab
-	$(YOSYS) -q -l build/elab/$*.log -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; \
-	  hierarchy -check -top msv_top; proc; $(if $(filter $*,$(ELAB_FLAT_BUILDS)),flatten;) \
-	  opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	$(if $(filter $*,$(ELAB_SMALL_BUILDS)),,flock $(ELAB_LOCK)) $(YOSYS) -q -l build/elab/$*.log \
+	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; hierarchy -check -top msv_top; proc; \
+	  $(if $(filter $*,$(ELAB_FLAT_BUILDS)),flatten;) opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # Tests

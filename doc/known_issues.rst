@@ -15,18 +15,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tb/latency/1``
+   * - ``tb/default/latency/1``
      - The schedule gives 6,211 cycles for M=64, K=16, T=16, iters=10 against
        the cap of 6,000 (see missed targets). The test measures zero spread
        and fails on the cap.
-   * - ``tb/rings/1``
+   * - ``tb/default/rings/1``
      - Three lower-priority candidates are rejected with RELEASE_CONFLICT
        although the higher-priority heads would still fit. The releases are
        296, 2,641 and 3,609 cycles apart, so several constraints of the
        what-if check sit exactly on their limits, and a one-cycle error in
        the check is suspected. The same four jobs spaced further apart are
        admitted (msv_cmd unit test ``what-if rings``).
-   * - ``tb/slow_writes/1``
+   * - ``tb/default/slow_writes/1``
      - Data corruption under slow memory. With write responses slower than
        the drain bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) has
        120 of its 512 U words written with data that is not its own and 216

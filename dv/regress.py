@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -91,6 +92,13 @@ def run_build(entry):
     return name, result.returncode == 0, time.time() - start, result.stdout
 
 
+def report_build(name, ok, seconds, output, failed):
+    print("%-5s %-40s %6.1f s" % ("BUILT" if ok else "FAIL", name, seconds), flush=True)
+    if not ok:
+        print(output[-3000:])
+        failed.append(name)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--quick", action="store_true", help="unit tests only")
@@ -121,28 +129,51 @@ def main():
         tests = [entry for entry in tests if re.search(args.only, entry[0])]
     known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
 
+    # Shared builds first. Unit tests then start at once, and the runs of a testbench are
+    # queued as soon as that testbench has built.
     failed = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.build_jobs)) as pool:
-        for name, ok, seconds, output in pool.map(run_build, builds):
-            print("%-5s %-40s %6.1f s" % ("BUILT" if ok else "FAIL", name, seconds), flush=True)
-            if not ok:
-                print(output[-3000:])
-                failed.append(name)
-    # Runs of a testbench that did not build fail without starting, so make does not rebuild it per run
-    unbuilt = [name[len("tb-build-"):] for name in failed if name.startswith("tb-build-")]
-    for name, _ in tests:
-        if name.startswith("tb/") and name.split("/")[1] in unbuilt:
-            print("FAIL  %-40s testbench did not build" % name, flush=True)
-            failed.append(name)
-    tests = [entry for entry in tests if entry[0] not in failed]
+    shared = [entry for entry in builds if not entry[0].startswith("tb-build-")]
+    tb_builds = [entry for entry in builds if entry[0].startswith("tb-build-")]
+    for name, ok, seconds, output in map(run_build, shared):
+        report_build(name, ok, seconds, output, failed)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for result in pool.map(lambda entry: run(entry, args.timeout), tests):
+    lock = threading.Lock()
+
+    def finished(result):
+        name, ok, checks, code, seconds, log = result
+        state = "PASS" if ok else ("XFAIL" if name in known else "FAIL")
+        detail = "%d passed, %d failed" % checks if checks else "no summary line, exit %d" % code
+        with lock:
             results.append(result)
-            name, ok, checks, code, seconds, log = result
-            state = "PASS" if ok else ("XFAIL" if name in known else "FAIL")
-            detail = "%d passed, %d failed" % checks if checks else "no summary line, exit %d" % code
             print("%-5s %-40s %6.1f s  %s" % (state, name, seconds, detail), flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.build_jobs)) as builder:
+        waiting = []
+
+        def start(entry):
+            future = pool.submit(run, entry, args.timeout)
+            future.add_done_callback(lambda done: finished(done.result()))
+            waiting.append(future)
+
+        for entry in tests:
+            if not entry[0].startswith("tb/"):
+                start(entry)
+        building = {builder.submit(run_build, entry): entry[0][len("tb-build-"):] for entry in tb_builds}
+        for future in concurrent.futures.as_completed(building):
+            name, ok, seconds, output = future.result()
+            with lock:
+                report_build(name, ok, seconds, output, failed)
+            build = building[future]
+            for entry in tests:
+                if entry[0].startswith("tb/%s/" % build):
+                    if ok:
+                        start(entry)
+                    else:
+                        # A run of a testbench that did not build fails without starting
+                        print("FAIL  %-40s testbench did not build" % entry[0], flush=True)
+                        failed.append(entry[0])
+        concurrent.futures.wait(waiting)
 
     passed = sum(1 for result in results if result[1])
     xfail = [result[0] for result in results if not result[1] and result[0] in known]
