@@ -4,10 +4,16 @@ Test plan
 The top-level tests drive ``msv_top`` through its ports only, as firmware and
 a memory system would. Each test posts jobs into descriptor rings, lets the
 block fetch, run and retire them, and checks every record and every export
-against the C reference model. The testbench itself is described in
-``doc/verification.rst`` (section "Top-level testbench"). This page lists
-what each test does, which cover points it is expected to hit, and which
-design review finding it covers (``doc/design_review.rst``).
+against the C reference model. The testbench itself is described in the
+Verification page, section "Top-level testbench". This page lists what each
+test does, which cover points it is expected to hit, and which finding of
+the Design review page it covers.
+
+Every test reads the build's limits (M_MAX, K_MAX, LANES) from ``msv_pkg``,
+so one source serves the five shipped builds: K_MAX 8, K_MAX 16, M_MAX 32,
+M_MAX 64 and the default build (M_MAX 128, K_MAX 32). A test that names a
+size of its own, such as M = 64 in ``late_input``, cuts it to the build's
+limit.
 
 Every test runs from random initial state with assertions on, and every job
 it posts gets the full scoreboard check. The checks that apply to all tests
@@ -16,6 +22,10 @@ are not repeated in the table below:
 * the Gram, Σ, V and U exports of every job that ran are bit-exact against
   the model, and no byte outside a requested export or a record slot is
   written (padding between V and U columns included);
+* for U in the int16 format, every sample and every column shift is
+  bit-exact, and the bytes that the U builder listing fills with zero (the
+  shift bytes of columns at or above T, the upper half of the last word of
+  a column of odd M) may be left unwritten but must be zero if written;
 * every record field is checked, start_time equals the release, and
   finish_time − start_time equals the schedule table;
 * every job posts exactly one record with its own tag, in submission order
@@ -30,8 +40,15 @@ are not repeated in the table below:
 Tests
 -----
 
-The regression list is ``dv/tb/regression.list``. ``make tb-test`` runs it,
-and ``make tb-run TEST=<name> SEED=<n>`` runs one test.
+The regression list is ``dv/tb/regression.list``, one run a line in the form
+``<tier> <build> <test> <seed> [+plusargs]``. Tier ``ci`` is the subset that
+CI runs, a few minutes of simulation per build, and tier ``full`` adds the
+wider draws: more seeds of ``random``, ``corners`` and ``u_int16``, longer
+streams, and the other tests on the reduced builds. Every test below runs on
+the default build in tier ``ci``. The three tests that draw over a build's
+whole range, ``random``, ``corners`` and ``u_int16``, run in tier ``ci`` on
+every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
+``release_busy`` and ``late_input``.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +221,47 @@ and ``make tb-run TEST=<name> SEED=<n>`` runs one test.
        earliest releases.
      - ``k_5_to_8``, ``k_9_to_16``, ``k_17_to_32``
      - R11
+   * - ``random``
+     - Random jobs over the build's whole range: K from 1 to K_MAX (one in
+       ten at 1, one in five at K_MAX), M from K to M_MAX (one in ten at K,
+       one in ten at M_MAX, so most values are not multiples of 4 or 8), T
+       from 1 to K, iters from 1 to 31, every output mask, either U format
+       (``+INT16=<percent>``, 50 by default), random deadlines, and all four
+       rings. Ready and valid of every AXI channel, the read and write
+       latencies and the read interleaving are drawn once per run.
+       PREFETCH_ALLOW is 4,096 and WRITE_ALLOW 2,048, so slow memory delays
+       no job. Releases are the earliest admissible ones or a random gap
+       later, placed by the priority rule below, so every job must run.
+       ``+JOBS=<n>`` sets the count. With ``+RESET=1`` four jobs are posted
+       first, and the block is reset in mid-traffic and read in the first
+       cycle after reset (BUILD must read back at once, without a lost
+       access) before the stream.
+     - ``k_max``, ``m_odd``, ``m_not_multiple_of_4``, ``out_mask_*``,
+       ``ring_*``, ``u_int16``
+     - R5, R13
+   * - ``corners``
+     - The requirements' corner cases at K = 1, 2, 3, K_MAX and one random
+       K, either U format: equal-norm orthogonal (Walsh) columns with M a
+       multiple of the next power of two of K, so whole merges deflate; a
+       zero last column and a rank-deficient channel with T = K, and an
+       all-zero channel, so zero singular values are truncated before
+       Σ^-1; columns of −32768; full-scale samples. Then two descriptors
+       with M < K (at K = K_MAX and at a random K) get PARAM_ERROR in order
+       with a valid job of K = K_MAX.
+     - ``channel_*``, ``deflation``, ``rank_below_t``,
+       ``outcome_param_error``
+     - R9
+   * - ``u_int16``
+     - U in the int16 format only: random channels at M = M_MAX with K = T =
+       K_MAX, at M = K = T = 1 and at odd M; an all-zero channel and a zero
+       last column kept in T (shift 0); one dominant sample per column just
+       below full scale, so that a column's largest part rounds up to 2^15
+       and saturates at 32767 (at K = 1 and K = K_MAX); columns of −32768
+       and small samples. The test fails if no sample saturated or no
+       all-zero column was exported.
+     - ``u_int16_zero_column``, ``u_int16_positive_full_scale``,
+       ``u_int16_negative_full_scale``, ``m_odd``
+     - 
    * - ``latency``
      - A steady stream of M = 64, K = 16, T = 16, 10-iteration jobs at the
        earliest releases, random and then degenerate channels (20 and 4 in
@@ -213,6 +271,47 @@ and ``make tb-run TEST=<name> SEED=<n>`` runs one test.
        12,000.
      - ``channel_*``
      - R9
+
+A candidate is rejected when a head of a higher-priority ring would not be
+admissible right after it, even if that head would fit once the jobs
+released before it are admitted. ``random`` therefore places each job where
+it is admissible both in order and right after every lower-priority job
+admitted while it is a head, so that no rejection is expected. The older
+``rings`` test places releases in order only.
+
+Requirement corner cases
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner case
+     - Tests
+     - Builds (tier ``ci``)
+   * - Equal-norm orthogonal columns, so whole merges deflate
+     - ``corners`` (K up to K_MAX), ``degenerate`` (K up to 4)
+     - all five
+   * - Zero singular values, truncated before Σ^-1
+     - ``corners``, ``u_int16``, ``s5_zero_sigma``, ``degenerate``
+     - all five
+   * - Columns of −32768
+     - ``corners``, ``u_int16``, ``degenerate``
+     - all five
+   * - A release while the entry stage is busy
+     - ``release_busy``
+     - all five
+   * - A release before the input has landed
+     - ``late_input``, ``s3_late_rows``
+     - all five (``s3_late_rows`` on the default build)
+   * - M < K, rejected
+     - ``corners``, ``param_error``, ``s4_cring_full``
+     - all five
+   * - Reset under traffic, first access after reset
+     - ``random +RESET=1``, ``reset_traffic``
+     - all five
+   * - int16 U, all-zero columns and saturating scales
+     - ``u_int16``, ``random``, ``corners``
+     - all five
 
 Requirement targets
 -------------------
@@ -253,8 +352,17 @@ of the regression hit. The list is ``dv/tb/cover_points.list``.
    * - ``m_equal_k``, ``m_max``, ``t_1``, ``t_equal_k``, ``iters_1``,
        ``iters_31``
      - A job at that limit ran
+   * - ``k_max``, ``m_odd``, ``m_not_multiple_of_4``,
+       ``m_multiple_of_4_not_8``
+     - A job ran with K = K_MAX of the build, or with M of that kind
    * - ``channel_<kind>``
-     - A job with that kind of channel ran (eight kinds)
+     - A job with that kind of channel ran (nine kinds)
+   * - ``u_int16``, ``u_int16_zero_column``
+     - A job ran with U in the int16 format, or with an int16 column of
+       shift 0
+   * - ``u_int16_positive_full_scale``, ``u_int16_negative_full_scale``
+     - The model expects an int16 part of 32767 (the saturated value) or
+       −32768
    * - ``rank_below_t``, ``deflation``
      - A job ran with a truncated singular value, or with at least one
        deflation
@@ -271,10 +379,11 @@ Not covered here
 ----------------
 
 The following are not covered by the top-level tests. R10 (cycles per
-reflector) and R12 (the tables of the reduced builds) belong to the
-Householder unit test and the schedule generator, and the regression runs
-on the default build only. The int16 U export is not built yet (the U
-builder listing says that such a job gets the FP32 words), so no test
-requests it. The rule that a counter event in the cycle of its clear is
-kept has no test, because the cycle of a counter event cannot be seen at
-the ports.
+reflector) belongs to the Householder unit test. The schedule tables of the
+reduced builds are checked only as far as every job's latency equals
+``msv_sched_pkg`` and the model on that build, and the latency targets bind
+the default build only. The shift clamp at 127 of the int16 format needs a
+column whose largest part is below 2^-113, which no int16 channel gives, so
+it is left to the U builder unit test. The rule that a counter event in the
+cycle of its clear is kept has no test, because the cycle of a counter
+event cannot be seen at the ports.

@@ -268,6 +268,12 @@ descriptors into the memory model, rings the doorbell over APB, and lets
 the firmware helpers collect the completion records. The scoreboard then
 checks each record and the exports in memory against the reference model.
 
+The same sources build against every shipped build. The build's limits
+come from ``msv_pkg`` (M_MAX, K_MAX, LANES), the reference model is set to
+them with ``msv_model_set_build`` before the first job, and the schedule
+comes from ``msv_sched_pkg`` of that build, so nothing in the testbench
+lists the builds or their sizes. Each build gets its own testbench binary.
+
 .. list-table::
    :header-rows: 1
 
@@ -298,8 +304,9 @@ checks each record and the exports in memory against the reference model.
        drain bound. Tests use it to place releases at the earliest
        admissible cycle and to predict which jobs are rejected.
    * - ``msv_tb_scoreboard``
-     - Runs ``msv_model_job`` for every job when it is posted and checks
-       every record field, the exports bit for bit and the per-ring order.
+     - Runs ``msv_model_job`` for every job when it is posted, in the job's
+       own U format, and checks every record field, the exports bit for bit
+       and the per-ring order.
    * - ``msv_tb_env``
      - Reset, configuration, the cycle watchdog and the end-of-test checks
        of the RC counters.
@@ -322,6 +329,24 @@ release_time plus the deadline, WRITE_BUS_ERROR exactly when one of its
 export bursts got an error response, and rank and ndefl from the model.
 A job that did not run must have zero times, rank and ndefl, and must
 not have written any export byte.
+
+For U in the int16 format the scoreboard expects the shift of column t as a
+signed byte at ``u_addr + t`` and sample m of column t as a 32-bit word at
+``u_addr + 32 + u_stride × t + 4 × m``, both from the model, which returns
+the int16 parts and the shifts. The shift bytes of columns at or above T and
+the upper half of the last word of a column of odd M are zero in the U
+builder listing, but the interface does not say that they are written, so
+they are open to writes that must be zero. The firmware places such a job
+with ``u_stride`` from 4 × M rounded up to 32 bytes, plus 0 or 32.
+
+Tests that post jobs on several rings must respect the priority rule: a
+candidate is rejected when a head of a higher-priority ring would not be
+admissible as the next admission. The admission is sequence-dependent
+(engines and export banks alternate), so a head that fits after every job
+released before it may still fail right after a lower-priority candidate.
+The tests' ``place_rings`` keeps a copy of the schedule after every
+admission and places each job where it is admissible in order and in the
+copy left by each lower-priority job admitted while it waited as a head.
 
 The generated C++ of the full design is large, so it is compiled with low
 optimization and with Verilator already exited, to bound the memory of the
@@ -350,7 +375,13 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
      - Runs ``dv/tb/regression.list`` in parallel and lists the cover
        points of the test plan that no test hit
    * - ``make tb-latency``
-     - The latency test at the requirements' counts, 2,000 random and 200
-       degenerate channels for each of the two shapes
+     - The latency test at the requirements' counts on the default build,
+       2,000 random and 200 degenerate channels for each of the two
+       shapes, split into ``TB_LATENCY_PARTS`` runs per shape (8 by
+       default, seeds 101 to 108 and 201 to 208) that run ``TB_JOBS`` at a
+       time. ``dv/tb/latency_summary.sh`` joins the closing lines of the
+       parts and passes only when every job ran and the smallest and the
+       largest latency over all parts both equal the table value. It is
+       not part of CI.
    * - ``make tb-lint``
      - Verible lint of the testbench sources

@@ -131,9 +131,10 @@ class msv_tb_env;
   endfunction
 
   function msv_tb_job fixed_job(int m, int k, int t, int iters, bit [3:0] out_mask, int ring = 0,
-                                msv_tb_channel_e channel = CHANNEL_RANDOM);
+                                msv_tb_channel_e channel = CHANNEL_RANDOM, bit u_int16 = 0);
     msv_tb_job job;
     job = new();
+    job.u_int16 = u_int16;
     job.m = m;
     job.k = k;
     job.t = t;

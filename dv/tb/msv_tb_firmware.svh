@@ -88,8 +88,8 @@ class msv_tb_firmware;
     job.in_addr = allocate(longint'(job.in_stride) * job.m);
     job.gram_addr = allocate(8 * job.k * (job.k + 1) / 2 + 32);
     job.sv_addr = allocate(256 + 32 * job.k_quads() * job.t);
-    job.u_stride = ((8 * job.m + 31) / 32) * 32 + 32 * $urandom_range(0, 1);
-    job.u_addr = allocate(longint'(job.u_stride) * job.t);
+    job.u_stride = ((job.u_column_bytes() + 31) / 32) * 32 + 32 * $urandom_range(0, 1);
+    job.u_addr = allocate((job.u_int16 ? 32 : 0) + longint'(job.u_stride) * job.t);
   endfunction
 
   function void write_channel(msv_tb_job job);

@@ -8,7 +8,8 @@ typedef enum int {
   CHANNEL_MIN_COLUMNS,
   CHANNEL_ORTHOGONAL,
   CHANNEL_ZERO_LAST_COLUMN,
-  CHANNEL_SATURATED
+  CHANNEL_SATURATED,
+  CHANNEL_DOMINANT_ENTRY
 } msv_tb_channel_e;
 
 class msv_tb_job;
@@ -20,8 +21,8 @@ class msv_tb_job;
   rand int unsigned stride_extra_beats;
   rand int unsigned deadline;
 
-  int unsigned k_limit = 4;
-  int unsigned m_limit = 128;
+  int unsigned k_limit = msv_pkg::K_MAX;
+  int unsigned m_limit = msv_pkg::M_MAX;
 
   constraint parameters_c {
     k inside {[1 : k_limit]};
@@ -72,6 +73,7 @@ class msv_tb_job;
   int inv_sigma[];
   int v[];
   int u[];
+  int u_scale[];
   int rank;
   int ndefl;
   int latency;
@@ -119,13 +121,22 @@ class msv_tb_job;
     return t * k_quads();
   endfunction
 
+  // The int16 format adds one beat of column shifts
   function int u_beats();
-    return t * m_quads();
+    return u_int16 ? 1 + t * ((m + 7) / 8) : t * m_quads();
+  endfunction
+
+  function int u_column_bytes();
+    return u_int16 ? 8 * ((m + 1) / 2) : 8 * m;
+  endfunction
+
+  function longint unsigned u_column_addr(int column);
+    return u_addr + (u_int16 ? 32 : 0) + longint'(u_stride) * column;
   endfunction
 
   function string describe();
     return $sformatf(
-        "job %0d tag %08h ring %0d M=%0d K=%0d T=%0d iters=%0d out=%04b release %0d",
+        "job %0d tag %08h ring %0d M=%0d K=%0d T=%0d iters=%0d out=%04b%s release %0d",
         id,
         tag,
         ring,
@@ -134,6 +145,7 @@ class msv_tb_job;
         t,
         iters,
         out_mask,
+        u_int16 ? " int16" : "",
         release_time
     );
   endfunction
@@ -223,6 +235,22 @@ class msv_tb_job;
       CHANNEL_ZERO_LAST_COLUMN: begin
         for (int row = 0; row < m; row++) begin
           set_sample(row, k - 1, 0, 0);
+        end
+      end
+      // One entry per column on its own row, just below full scale with a small imaginary
+      // part, so every U column has a part within 2^-16 of a power of two and its int16
+      // scale saturates on the positive side
+      CHANNEL_DOMINANT_ENTRY: begin
+        for (int row = 0; row < m; row++) begin
+          for (int column = 0; column < k; column++) begin
+            set_sample(row, column, 0, 0);
+          end
+        end
+        for (int column = 0; column < k; column++) begin
+          int re;
+          re = 32767 - 8 * column;
+          if (column % 3 == 2) re = -re;
+          set_sample(column, column, re, 100 + column);
         end
       end
       default: begin

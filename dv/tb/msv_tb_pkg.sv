@@ -41,6 +41,10 @@ package msv_tb_pkg;
     msv_tb_test_large_k large_k;
     msv_tb_test_m128_stream m128_stream;
     msv_tb_test_slow_writes slow_writes;
+    msv_tb_test_random random;
+    msv_tb_test_corners corners;
+    msv_tb_test_u_int16 u_int16;
+    msv_tb_test_mixed_iters mixed_iters;
     case (name)
       "single": begin
         single = new(env);
@@ -150,6 +154,22 @@ package msv_tb_pkg;
       "slow_writes": begin
         slow_writes = new(env);
         return slow_writes;
+      end
+      "random": begin
+        random = new(env);
+        return random;
+      end
+      "corners": begin
+        corners = new(env);
+        return corners;
+      end
+      "u_int16": begin
+        u_int16 = new(env);
+        return u_int16;
+      end
+      "mixed_iters": begin
+        mixed_iters = new(env);
+        return mixed_iters;
       end
       default: return null;
     endcase

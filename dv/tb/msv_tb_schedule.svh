@@ -103,6 +103,12 @@ class msv_tb_schedule;
     return release_time;
   endfunction
 
+  function msv_tb_schedule copy();
+    msv_tb_schedule state;
+    state = new this;
+    return state;
+  endfunction
+
   function bit admissible(msv_tb_job job, longint release_time);
     return earliest_release(job, release_time) == release_time;
   endfunction

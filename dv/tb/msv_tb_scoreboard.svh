@@ -58,7 +58,7 @@ class msv_tb_scoreboard;
         job.t,
         job.iters,
         trunc_frac,
-        0,
+        int'(job.u_int16),
         h_words,
         gram_words,
         sigma_words,
@@ -84,9 +84,11 @@ class msv_tb_scoreboard;
     job.inv_sigma = new[job.t];
     job.v = new[2 * job.k * job.t];
     job.u = new[2 * job.m * job.t];
+    job.u_scale = new[job.t];
     for (int i = 0; i < job.t; i++) begin
       job.sigma[i] = sigma_words[i];
       job.inv_sigma[i] = inv_sigma_words[i];
+      job.u_scale[i] = u_scale_words[i];
     end
     for (int i = 0; i < 2 * job.k * job.t; i++) job.v[i] = v_words[i];
     for (int i = 0; i < 2 * job.m * job.t; i++) job.u[i] = u_words[i];
@@ -111,9 +113,9 @@ class msv_tb_scoreboard;
       end
     end
     if (job.out_mask[OUT_U]) begin
+      if (job.u_int16) memory.permit(job.u_addr, 32, owner_key(job, 3), allow);
       for (int column = 0; column < job.t; column++) begin
-        memory.permit(job.u_addr + longint'(job.u_stride) * column, 8 * job.m, owner_key(job, 3),
-                      allow);
+        memory.permit(job.u_column_addr(column), job.u_column_bytes(), owner_key(job, 3), allow);
       end
     end
   endfunction
@@ -126,22 +128,26 @@ class msv_tb_scoreboard;
     jobs.push_back(job);
   endfunction
 
-  // Expected words of one export, as (address, value) pairs
+  // Expected words of one export as address, value and size. The padding of the int16 layout
+  // may be left unwritten, so its size is negative, and if written it must be zero.
   function void export_words(msv_tb_job job, int kind, ref longint unsigned addrs[$],
-                             ref bit [63:0] values[$]);
+                             ref bit [63:0] values[$], ref int sizes[$]);
     addrs.delete();
     values.delete();
+    sizes.delete();
     case (kind)
       0: begin
         for (int w = 0; w < job.k * (job.k + 1) / 2; w++) begin
           addrs.push_back(job.gram_addr + 8 * w);
           values.push_back({job.gram[2*w+1], job.gram[2*w]});
+          sizes.push_back(8);
         end
       end
       1: begin
         for (int column = 0; column < job.t; column++) begin
           addrs.push_back(job.sv_addr + 8 * column);
           values.push_back({job.inv_sigma[column], job.sigma[column]});
+          sizes.push_back(8);
         end
       end
       2: begin
@@ -151,16 +157,38 @@ class msv_tb_scoreboard;
             index = 2 * (column * job.k + row);
             addrs.push_back(job.sv_addr + 256 + 32 * job.k_quads() * column + 8 * row);
             values.push_back({job.v[index+1], job.v[index]});
+            sizes.push_back(8);
           end
         end
       end
       default: begin
+        if (job.u_int16) begin
+          // Shift beat, with zero in the bytes of columns at or above T
+          for (int column = 0; column < 32; column++) begin
+            addrs.push_back(job.u_addr + column);
+            values.push_back((column < job.t) ? 64'(8'(job.u_scale[column])) : 64'h0);
+            sizes.push_back((column < job.t) ? 1 : -1);
+          end
+        end
         for (int column = 0; column < job.t; column++) begin
           for (int row = 0; row < job.m; row++) begin
             int index;
             index = 2 * (column * job.m + row);
-            addrs.push_back(job.u_addr + longint'(job.u_stride) * column + 8 * row);
-            values.push_back({job.u[index+1], job.u[index]});
+            if (job.u_int16) begin
+              addrs.push_back(job.u_column_addr(column) + 4 * row);
+              values.push_back({32'h0, 16'(job.u[index+1]), 16'(job.u[index])});
+              sizes.push_back(4);
+            end else begin
+              addrs.push_back(job.u_column_addr(column) + 8 * row);
+              values.push_back({job.u[index+1], job.u[index]});
+              sizes.push_back(8);
+            end
+          end
+          // Odd M leaves the upper half of the column's last word zero
+          if (job.u_int16 && job.m % 2 != 0) begin
+            addrs.push_back(job.u_column_addr(column) + 4 * job.m);
+            values.push_back(64'h0);
+            sizes.push_back(-4);
           end
         end
       end
@@ -201,9 +229,10 @@ class msv_tb_scoreboard;
         end
       end
       default: begin
+        if (job.u_int16) count = memory.count_written(job.u_addr, 32);
         for (int column = 0; column < job.t; column++) begin
-          count += memory.count_written(job.u_addr + longint'(job.u_stride) * column,
-                                        32 * job.m_quads());
+          count += memory.count_written(job.u_column_addr(column),
+                                        (job.u_column_bytes() + 31) / 32 * 32);
         end
       end
     endcase
@@ -213,6 +242,7 @@ class msv_tb_scoreboard;
   function void check_exports(msv_tb_job job, bit partial_ok);
     longint unsigned addrs[$];
     bit [63:0] values[$];
+    int sizes[$];
     for (int kind = 0; kind < 4; kind++) begin
       int mismatches;
       int missing;
@@ -235,7 +265,7 @@ class msv_tb_scoreboard;
                             ));
         continue;
       end
-      export_words(job, kind, addrs, values);
+      export_words(job, kind, addrs, values, sizes);
       mismatches = 0;
       missing = 0;
       special = 0;
@@ -243,20 +273,35 @@ class msv_tb_scoreboard;
       foreach (addrs[i]) begin
         bit [63:0] seen;
         int bytes;
-        bytes = memory.count_written(addrs[i], 8);
+        int size;
+        size  = (sizes[i] < 0) ? -sizes[i] : sizes[i];
+        bytes = memory.count_written(addrs[i], size);
         seen  = memory.read_word64(addrs[i]);
-        if (bytes != 8) begin
+        if (size < 8) seen &= (64'h1 << (8 * size)) - 1;
+        if (sizes[i] < 0) begin
+          if (bytes != 0 && (bytes != size || seen != values[i])) begin
+            if (mismatches == 0)
+              first = $sformatf(
+                  "padding at 0x%0h: %0d of %0d bytes written, %0h", addrs[i], bytes, size, seen
+              );
+            mismatches++;
+          end
+          continue;
+        end
+        if (bytes != size) begin
           missing++;
           if (bytes != 0 && !partial_ok) mismatches++;
           if (first == "")
-            first = $sformatf("word %0d at 0x%0h has %0d of 8 bytes written", i, addrs[i], bytes);
+            first = $sformatf(
+                "word %0d at 0x%0h has %0d of %0d bytes written", i, addrs[i], bytes, size
+            );
           continue;
         end
-        if (msv_pkg::fp32_is_nan(
+        if (size == 8 && (msv_pkg::fp32_is_nan(
                 seen[31:0]
             ) || msv_pkg::fp32_is_nan(
                 seen[63:32]
-            ) || seen[30:23] == 8'hff || seen[62:55] == 8'hff) begin
+            ) || seen[30:23] == 8'hff || seen[62:55] == 8'hff)) begin
           special++;
         end
         if (seen != values[i]) begin
@@ -345,6 +390,20 @@ class msv_tb_scoreboard;
     msv_tb_report::hit($sformatf("channel_%s", job.channel.name()));
     if (job.rank < job.t) msv_tb_report::hit("rank_below_t");
     if (job.ndefl > 0) msv_tb_report::hit("deflation");
+    if (job.k == msv_pkg::K_MAX) msv_tb_report::hit("k_max");
+    if (job.m % 4 != 0) msv_tb_report::hit("m_not_multiple_of_4");
+    else if (job.m % 8 != 0) msv_tb_report::hit("m_multiple_of_4_not_8");
+    if (job.m % 2 != 0) msv_tb_report::hit("m_odd");
+    if (job.u_int16 && job.out_mask[OUT_U] && job.model_status == MSV_MODEL_OK) begin
+      msv_tb_report::hit("u_int16");
+      foreach (job.u_scale[column]) begin
+        if (job.u_scale[column] == 0) msv_tb_report::hit("u_int16_zero_column");
+      end
+      foreach (job.u[i]) begin
+        if (job.u[i] == 32767) msv_tb_report::hit("u_int16_positive_full_scale");
+        if (job.u[i] == -32768) msv_tb_report::hit("u_int16_negative_full_scale");
+      end
+    end
   endfunction
 
   // A record read by the firmware at the ring's tail

@@ -12,6 +12,15 @@ class msv_tb_test;
     this.env = env;
   endfunction
 
+  // A test's own size, cut to the build's limit
+  static function int build_m(int m);
+    return (m < msv_pkg::M_MAX) ? m : msv_pkg::M_MAX;
+  endfunction
+
+  static function int build_k(int k);
+    return (k < msv_pkg::K_MAX) ? k : msv_pkg::K_MAX;
+  endfunction
+
   virtual task setup();
   endtask
 
@@ -57,6 +66,41 @@ class msv_tb_test;
       release_time = env.schedule.earliest_release(jobs[i], release_time) + slack;
       env.set_release(jobs[i], longint'(release_time));
       env.schedule.admit(jobs[i], release_time);
+    end
+  endfunction
+
+  // Releases in list order for jobs on several rings. A candidate is rejected when a head of a
+  // higher-priority ring would not be admissible right after it, so every head is also placed
+  // where it fits in the state left by each lower-priority job admitted while it waited.
+  function void place_rings(msv_tb_job jobs[$], longint unsigned not_before, int gap_max = 0);
+    msv_tb_schedule states[$];
+    int state_ring[$];
+    int head_since[4];
+    longint release_time;
+    longint in_order;
+    release_time = longint'(not_before);
+    foreach (head_since[ring]) head_since[ring] = 0;
+    foreach (jobs[i]) begin
+      int ring;
+      ring = jobs[i].ring;
+      if (i > 0) release_time += (gap_max > 0 && $urandom_range(0, 1)) ? $urandom_range(1, gap_max) : 1;
+      release_time = env.schedule.earliest_release(jobs[i], release_time);
+      in_order = release_time;
+      for (int state = head_since[ring]; state < states.size(); state++) begin
+        if (state_ring[state] > ring) begin
+          release_time = states[state].earliest_release(jobs[i], release_time);
+        end
+      end
+      env.set_release(jobs[i], release_time);
+      msv_tb_report::note($sformatf(
+                          "placed %s, %0d cycles after the admissible release in order",
+                          jobs[i].describe(),
+                          release_time - in_order
+                          ));
+      env.schedule.admit(jobs[i], release_time);
+      states.push_back(env.schedule.copy());
+      state_ring.push_back(ring);
+      head_since[ring] = states.size();
     end
   endfunction
 
@@ -379,8 +423,8 @@ class msv_tb_test_late_input extends msv_tb_test;
     msv_tb_job late;
     msv_tb_job normal;
     msv_tb_job jobs[$];
-    late = env.fixed_job(64, 4, 4, 5, 4'hf);
-    env.memory.add_slow_region(late.in_addr, 64 * late.in_stride);
+    late = env.fixed_job(build_m(64), 4, 4, 5, 4'hf);
+    env.memory.add_slow_region(late.in_addr, late.m * late.in_stride);
     env.memory.slow_latency = 3000;
     env.set_release(late, env.now() + env.earliest_lead());
     late.expect_outcome(OUTCOME_LATE_INPUT);
@@ -388,7 +432,7 @@ class msv_tb_test_late_input extends msv_tb_test;
     env.firmware.post(jobs);
     env.wait_records(20_000);
     jobs.delete();
-    normal = env.fixed_job(64, 4, 4, 5, 4'hf);
+    normal = env.fixed_job(build_m(64), 4, 4, 5, 4'hf);
     jobs.push_back(normal);
     env.schedule.clear();
     run_stream(jobs);
@@ -747,8 +791,8 @@ class msv_tb_test_s1_conflict extends msv_tb_test;
     msv_tb_job low;
     msv_tb_job high;
     msv_tb_job jobs [$];
-    low  = env.fixed_job(64, 16, 16, 10, 4'hf, 3);
-    high = env.fixed_job(64, 16, 16, 10, 4'hf, 0);
+    low  = env.fixed_job(build_m(64), build_k(16), build_k(16), 10, 4'hf, 3);
+    high = env.fixed_job(build_m(64), build_k(16), build_k(16), 10, 4'hf, 0);
     env.set_release(low, 20_000);
     env.set_release(high, 20_100);
     low.expect_outcome(OUTCOME_RELEASE_CONFLICT);
@@ -770,8 +814,8 @@ class msv_tb_test_s2_drain extends msv_tb_test;
     msv_tb_job small_job;
     msv_tb_job jobs[$];
     longint release_small;
-    large_job = env.fixed_job(128, 32, 32, 10, 4'b0100);
-    small_job = env.fixed_job(64, 16, 16, 10, 4'b1000);
+    large_job = env.fixed_job(msv_pkg::M_MAX, msv_pkg::K_MAX, msv_pkg::K_MAX, 10, 4'b0100);
+    small_job = env.fixed_job(build_m(64), build_k(16), build_k(16), 10, 4'b1000);
     jobs.push_back(large_job);
     place_earliest(jobs, env.now() + env.earliest_lead());
     // Stage 1 of the small job finishes one cycle after stage 5 of the large one
@@ -796,8 +840,9 @@ class msv_tb_test_s3_late_rows extends msv_tb_test;
   task body();
     msv_tb_job late;
     msv_tb_job jobs [$];
-    late = env.fixed_job(64, 4, 4, 5, 4'hf);
-    env.memory.add_slow_region(late.in_addr + 48 * late.in_stride, 16 * late.in_stride);
+    late = env.fixed_job(build_m(64), 4, 4, 5, 4'hf);
+    env.memory.add_slow_region(late.in_addr + late.m * 3 / 4 * late.in_stride,
+                               late.m / 4 * late.in_stride);
     env.memory.slow_latency = 2500;
     env.set_release(late, env.now() + env.earliest_lead());
     env.schedule.admit(late, late.release_time);
@@ -806,7 +851,7 @@ class msv_tb_test_s3_late_rows extends msv_tb_test;
     // Enough jobs to pass through every job slot and granule
     for (int i = 0; i < 10; i++) begin
       msv_tb_job job;
-      job = env.fixed_job(64, 4, 4, 5, 4'hf);
+      job = env.fixed_job(build_m(64), 4, 4, 5, 4'hf);
       job.allow_outcome(OUTCOME_LATE_INPUT);
       jobs.push_back(job);
     end
@@ -1131,7 +1176,7 @@ class msv_tb_test_large_k extends msv_tb_test;
   task body();
     int k_values[3];
     msv_tb_job jobs[$];
-    k_values = '{8, 16, msv_pkg::K_MAX};
+    k_values = '{build_k(8), build_k(16), msv_pkg::K_MAX};
     foreach (k_values[i]) begin
       msv_tb_job job;
       job = env.new_job(0, k_values[i]);
@@ -1197,5 +1242,353 @@ class msv_tb_test_slow_writes extends msv_tb_test;
     foreach (jobs[i]) if (jobs[i].done && jobs[i].flags[FLAG_WRITE_OVERRUN]) overruns++;
     msv_tb_report::note($sformatf("slow writes: %0d of %0d jobs overran", overruns, jobs.size()));
     msv_tb_report::check(overruns > 0, "slow writes: no export overran, the test missed its case");
+  endtask
+endclass
+
+// Random jobs over the build's whole range of M, K, T and iters, on four rings, with random
+// memory latency and backpressure, and with +RESET=1 a reset in mid-traffic
+class msv_tb_test_random extends msv_tb_test;
+  int job_count = 10;
+  int reset_traffic = 0;
+  int int16_percent = 50;
+  int gap_max = 600;
+
+  function new(msv_tb_env env);
+    super.new(env);
+    rings_used = 4;
+    use_interrupts = 1;
+  endfunction
+
+  task setup();
+    void'($value$plusargs("JOBS=%d", job_count));
+    void'($value$plusargs("RESET=%d", reset_traffic));
+    void'($value$plusargs("INT16=%d", int16_percent));
+    randomize_memory();
+    env.apb.idle_max = $urandom_range(0, 8);
+
+    // Slow memory needs a longer prefetch and drain allowance, which firmware programs
+    env.prefetch_allow = 4096;
+    env.write_allow = 2048;
+    env.admit_window = 16384;
+    env.max_cycles = 200_000 + 30_000 * longint'(job_count);
+  endtask
+
+  // Ready, valid and latency drawn once per channel for the whole run
+  function void randomize_memory();
+    msv_tb_axi_knobs knobs;
+    knobs = env.memory.knobs;
+    knobs.ar_ready_percent = $urandom_range(30, 100);
+    knobs.r_valid_percent = $urandom_range(30, 100);
+    knobs.aw_ready_percent = $urandom_range(30, 100);
+    knobs.w_ready_percent = $urandom_range(30, 100);
+    knobs.b_valid_percent = $urandom_range(30, 100);
+    knobs.read_latency_min = $urandom_range(1, 10);
+    knobs.read_latency_max = knobs.read_latency_min + $urandom_range(0, 40);
+    knobs.write_latency_min = $urandom_range(1, 10);
+    knobs.write_latency_max = knobs.write_latency_min + $urandom_range(0, 30);
+    knobs.read_interleave_percent = $urandom_range(0, 50);
+    msv_tb_report::note($sformatf(
+                        "memory: ready AR %0d R %0d AW %0d W %0d B %0d percent, read latency %0d to %0d, write latency %0d to %0d",
+                        knobs.ar_ready_percent,
+                        knobs.r_valid_percent,
+                        knobs.aw_ready_percent,
+                        knobs.w_ready_percent,
+                        knobs.b_valid_percent,
+                        knobs.read_latency_min,
+                        knobs.read_latency_max,
+                        knobs.write_latency_min,
+                        knobs.write_latency_max
+                        ));
+  endfunction
+
+  // K at the ends of its range and in between; M anywhere from K, often off a multiple of 8
+  function msv_tb_job draw_job();
+    msv_tb_job job;
+    int pick;
+    job = new();
+    job.srandom($urandom);
+    if (!job.randomize()) msv_tb_report::fail("job randomization failed");
+    pick = $urandom_range(0, 9);
+    if (pick == 0) job.k = 1;
+    else if (pick <= 2) job.k = msv_pkg::K_MAX;
+    else job.k = $urandom_range(1, msv_pkg::K_MAX);
+    pick = $urandom_range(0, 9);
+    if (pick == 0) job.m = job.k;
+    else if (pick == 1) job.m = msv_pkg::M_MAX;
+    else job.m = $urandom_range(job.k, msv_pkg::M_MAX);
+    job.t = $urandom_range(1, job.k);
+    job.iters = $urandom_range(1, 31);
+    job.out_mask = 4'($urandom_range(0, 15));
+    job.u_int16 = $urandom_range(0, 99) < int16_percent;
+    job.ring = $urandom_range(0, 3);
+    job.tag = env.next_tag++;
+    job.deadline = $urandom_range(0, 1) ? 0 : $urandom_range(1, 20000);
+    env.firmware.place(job);
+    pick = $urandom_range(0, 9);
+    job.make_channel((pick == 0) ? CHANNEL_SMALL : (pick == 1) ? CHANNEL_SATURATED : CHANNEL_RANDOM);
+    return job;
+  endfunction
+
+  task stream();
+    msv_tb_job jobs[$];
+    for (int i = 0; i < job_count; i++) jobs.push_back(draw_job());
+    place_rings(jobs, env.now() + env.earliest_lead(), gap_max);
+    env.firmware.post(jobs);
+    env.wait_records(last_finish(jobs) - env.now() + 60_000);
+  endtask
+
+  task reset_in_traffic();
+    msv_tb_job jobs[$];
+    bit [31:0] value;
+    bit slverr;
+    int waits;
+    for (int i = 0; i < 4; i++) jobs.push_back(draw_job());
+    place_rings(jobs, env.now() + env.earliest_lead());
+    env.firmware.post(jobs);
+    while (env.scoreboard.records == 0 && env.scoreboard.outstanding() > 0 &&
+           env.cycle < env.max_cycles / 2) begin
+      @(env.sys.cb);
+    end
+    repeat ($urandom_range(1, 3000)) @(env.sys.cb);
+    env.firmware.stop_polling();
+    env.apply_reset($urandom_range(1, 20));
+
+    // First access in the first cycle after reset
+    env.sys.cb.rst_n <= 1'b1;
+    env.in_reset = 0;
+    env.apb.expect_no_wait = 0;
+    env.apb.transfer(1'b0, REG_BUILD, '0, value, slverr, waits, 1);
+    env.apb.expect_no_wait = 1;
+    msv_tb_report::check(
+        value == {8'd1, 8'(msv_pkg::LANES), 8'(msv_pkg::M_MAX), 8'(msv_pkg::K_MAX)} && !slverr,
+        $sformatf("first access after reset read BUILD %08h, PSLVERR %0d", value, slverr));
+
+    env.configure();
+    for (int ring = 0; ring < rings_used; ring++) begin
+      env.firmware.setup_ring(ring, dring_size, cring_size);
+    end
+    fork
+      env.firmware.poll();
+    join_none
+  endtask
+
+  task body();
+    if (reset_traffic != 0) reset_in_traffic();
+    stream();
+  endtask
+endclass
+
+// The corner cases of the requirements at the build's own sizes, in one stream
+class msv_tb_test_corners extends msv_tb_test;
+  function new(msv_tb_env env);
+    super.new(env);
+    use_interrupts = 1;
+  endfunction
+
+  function int next_power_of_two(int value);
+    int result = 1;
+    while (result < value) result *= 2;
+    return result;
+  endfunction
+
+  function msv_tb_job corner_job(int m, int k, int t, msv_tb_channel_e channel);
+    msv_tb_job job;
+    job = env.fixed_job(m, k, t, $urandom_range(1, 31), 4'hf, 0, channel, $urandom_range(0, 1));
+    return job;
+  endfunction
+
+  task body();
+    msv_tb_job jobs[$];
+    int k_values[$];
+    int k;
+    int period;
+    k_values = '{1, 2, 3, msv_pkg::K_MAX};
+    k_values.push_back($urandom_range(4, msv_pkg::K_MAX));
+
+    foreach (k_values[i]) begin
+      k = k_values[i];
+
+      // Equal-norm orthogonal columns, so whole merges deflate
+      period = next_power_of_two(k);
+      jobs.push_back(corner_job(period * $urandom_range(1, msv_pkg::M_MAX / period), k, k,
+                                CHANNEL_ORTHOGONAL));
+
+      // Zero singular values, truncated before the inverse
+      jobs.push_back(corner_job($urandom_range(k, msv_pkg::M_MAX), k, k, CHANNEL_ZERO_LAST_COLUMN));
+      jobs.push_back(corner_job($urandom_range(k, msv_pkg::M_MAX), k, k, CHANNEL_RANK_DEFICIENT));
+      jobs.push_back(corner_job($urandom_range(k, msv_pkg::M_MAX), k, $urandom_range(1, k),
+                                CHANNEL_ZERO));
+
+      // Columns of -32768 and full-scale samples
+      jobs.push_back(corner_job($urandom_range(k, msv_pkg::M_MAX), k, $urandom_range(1, k),
+                                CHANNEL_MIN_COLUMNS));
+      jobs.push_back(corner_job($urandom_range(k, msv_pkg::M_MAX), k, $urandom_range(1, k),
+                                CHANNEL_SATURATED));
+    end
+    run_stream(jobs, 60_000);
+
+    // M<K at the largest K and at a random one, in order with a valid job
+    jobs.delete();
+    begin
+      msv_tb_job job;
+      k = msv_pkg::K_MAX;
+      job = env.fixed_job(k, k, 1, 4, 4'hf);
+      job.m = (k > 1) ? k - 1 : 0;
+      job.expect_outcome(OUTCOME_PARAM_ERROR);
+      env.set_release(job, env.now() + env.earliest_lead());
+      jobs.push_back(job);
+      k = $urandom_range(2, msv_pkg::K_MAX);
+      job = env.fixed_job(k, k, 1, 4, 4'hf);
+      job.m = $urandom_range(1, k - 1);
+      job.expect_outcome(OUTCOME_PARAM_ERROR);
+      env.set_release(job, env.now() + env.earliest_lead() + 100);
+      jobs.push_back(job);
+      job = env.fixed_job(msv_pkg::K_MAX, msv_pkg::K_MAX, 1, 4, 4'hf);
+      jobs.push_back(job);
+      begin
+        msv_tb_job valid[$];
+        valid.push_back(job);
+        env.schedule.clear();
+        place_earliest(valid, env.now() + env.earliest_lead() + 3000);
+      end
+    end
+    env.firmware.post(jobs);
+    env.wait_records(60_000);
+  endtask
+endclass
+
+// Block-scaled int16 U against the model: random columns, all-zero columns, odd M, and
+// columns whose largest part saturates at 32767
+class msv_tb_test_u_int16 extends msv_tb_test;
+  function new(msv_tb_env env);
+    super.new(env);
+    use_interrupts = 1;
+  endfunction
+
+  function msv_tb_job int16_job(int m, int k, int t, msv_tb_channel_e channel);
+    msv_tb_job job;
+    job = new();
+    job.m = m;
+    job.k = k;
+    job.t = t;
+    job.iters = $urandom_range(1, 31);
+    job.out_mask = 4'b0100 | 4'($urandom_range(0, 15));
+    job.u_int16 = 1;
+    job.stride_extra_beats = $urandom_range(0, 2);
+    job.ring = 0;
+    job.tag = env.next_tag++;
+    env.firmware.place(job);
+    job.make_channel(channel);
+    return job;
+  endfunction
+
+  function int odd_m(int k);
+    int m;
+    m = $urandom_range(k, msv_pkg::M_MAX);
+    if (m % 2 == 0) m = (m + 1 <= msv_pkg::M_MAX) ? m + 1 : m - 1;
+    return (m < k) ? k : m;
+  endfunction
+
+  task body();
+    msv_tb_job jobs[$];
+    int k;
+    int positive_before;
+    int zero_before;
+    positive_before = msv_tb_report::cover_hits.exists("u_int16_positive_full_scale") ?
+        msv_tb_report::cover_hits["u_int16_positive_full_scale"] : 0;
+    zero_before = msv_tb_report::cover_hits.exists("u_int16_zero_column") ?
+        msv_tb_report::cover_hits["u_int16_zero_column"] : 0;
+
+    // Random channels over the range, the largest K and M included
+    jobs.push_back(int16_job(msv_pkg::M_MAX, msv_pkg::K_MAX, msv_pkg::K_MAX, CHANNEL_RANDOM));
+    jobs.push_back(int16_job(1, 1, 1, CHANNEL_RANDOM));
+    for (int i = 0; i < 3; i++) begin
+      k = $urandom_range(1, msv_pkg::K_MAX);
+      jobs.push_back(int16_job(odd_m(k), k, $urandom_range(1, k), CHANNEL_RANDOM));
+    end
+
+    // All-zero columns: a zero channel and a zero last column kept in T
+    k = $urandom_range(1, msv_pkg::K_MAX);
+    jobs.push_back(int16_job($urandom_range(k, msv_pkg::M_MAX), k, k, CHANNEL_ZERO));
+    k = $urandom_range(2, msv_pkg::K_MAX);
+    jobs.push_back(int16_job(odd_m(k), k, k, CHANNEL_ZERO_LAST_COLUMN));
+
+    // Saturating scales, at one column and at the largest K
+    jobs.push_back(int16_job($urandom_range(1, msv_pkg::M_MAX), 1, 1, CHANNEL_DOMINANT_ENTRY));
+    k = msv_pkg::K_MAX;
+    jobs.push_back(int16_job($urandom_range(k, msv_pkg::M_MAX), k, k, CHANNEL_DOMINANT_ENTRY));
+
+    // Extreme samples
+    k = $urandom_range(1, msv_pkg::K_MAX);
+    jobs.push_back(int16_job($urandom_range(k, msv_pkg::M_MAX), k, $urandom_range(1, k),
+                             CHANNEL_MIN_COLUMNS));
+    k = $urandom_range(1, msv_pkg::K_MAX);
+    jobs.push_back(int16_job($urandom_range(k, msv_pkg::M_MAX), k, $urandom_range(1, k),
+                             CHANNEL_SMALL));
+    run_stream(jobs, 60_000);
+
+    msv_tb_report::check(
+        msv_tb_report::cover_hits.exists("u_int16_positive_full_scale") &&
+        msv_tb_report::cover_hits["u_int16_positive_full_scale"] > positive_before,
+        "u_int16: no expected sample saturated at 32767, the test missed its case");
+    msv_tb_report::check(
+        msv_tb_report::cover_hits.exists("u_int16_zero_column") &&
+        msv_tb_report::cover_hits["u_int16_zero_column"] > zero_before,
+        "u_int16: no all-zero column was exported, the test missed its case");
+  endtask
+endclass
+
+// Jobs of 31 and 1 iterations on the two D&C engines: the short one may not reach the back
+// stage before the long one has left it
+class msv_tb_test_mixed_iters extends msv_tb_test;
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task body();
+    msv_tb_job long_job;
+    msv_tb_job close_job;
+    msv_tb_job short_job;
+    msv_tb_job jobs[$];
+    longint close_release;
+    int m;
+    int k;
+    m = build_m(64);
+    k = build_k(16);
+    long_job = env.fixed_job(m, k, k, 31, 4'hf);
+    jobs.push_back(long_job);
+    place_earliest(jobs, env.now() + env.earliest_lead());
+
+    // 2,500 cycles after the long job, rejected unless the admission rules allow it
+    close_job = env.fixed_job(m, k, k, 1, 4'hf);
+    close_release = longint'(long_job.release_time) + 2500;
+    env.set_release(close_job, close_release);
+    if (env.schedule.admissible(close_job, close_release)) begin
+      env.schedule.admit(close_job, close_release);
+    end else begin
+      close_job.expect_outcome(OUTCOME_RELEASE_CONFLICT);
+    end
+    msv_tb_report::note($sformatf(
+                        "mixed iters: release +2500 %s",
+                        close_job.allowed_outcomes[OUTCOME_OK] ? "admissible" : "rejected"
+                        ));
+    jobs.push_back(close_job);
+
+    // At its earliest release the short job starts the back stage after the long one left it
+    short_job = env.fixed_job(m, k, k, 1, 4'hf);
+    begin
+      msv_tb_job later[$];
+      later.push_back(short_job);
+      place_earliest(later, close_release + 1);
+    end
+    msv_tb_report::check(
+        short_job.release_time + msv_tb_schedule::stage_offset(short_job, 4) >=
+            long_job.release_time + msv_tb_schedule::stage_offset(long_job, 5), $sformatf(
+        "mixed iters: the short job's back stage at %0d, the long job's ends at %0d",
+        short_job.release_time + msv_tb_schedule::stage_offset(short_job, 4),
+        long_job.release_time + msv_tb_schedule::stage_offset(long_job, 5)));
+    jobs.push_back(short_job);
+    env.firmware.post(jobs);
+    env.wait_records(last_finish(jobs) - env.now() + 40_000);
   endtask
 endclass

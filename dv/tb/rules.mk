@@ -54,13 +54,28 @@ tb-test: $(TB_BIN)
 	  echo "$$(grep -c '^PASS' $(TB_BUILD)/regression.txt) passed, $$(grep -vc '^PASS' $(TB_BUILD)/regression.txt) failed"; \
 	  exit $$status
 
-# The requirements' counts: 2,000 random and 200 degenerate channels per shape
+# The requirements' counts, 2,000 random and 200 degenerate channels per shape, on the default
+# build. Each shape is split into TB_LATENCY_PARTS runs of its own seed, run TB_JOBS at a time,
+# and the closing lines of all parts must show one latency, the table value, and every job run.
+TB_LATENCY_PARTS ?= 8
+TB_LATENCY_RANDOM ?= 2000
+TB_LATENCY_DEGENERATE ?= 200
+TB_LATENCY_LOGS := $(TB_BUILD)/latency
+TB_LATENCY_RUNS = $(foreach part,$(shell seq 1 $(TB_LATENCY_PARTS)), \
+  $(shell expr 100 + $(part)):0 $(shell expr 200 + $(part)):1)
+
 tb-latency: $(TB_BIN)
-	@mkdir -p $(TB_BUILD)/logs
-	@status=0; \
-	$(TB_DIR)/run_test.sh $(TB_BIN) latency 11 $(TB_BUILD)/logs 40000000 +COUNT=2000 +DEGENERATE=200 || status=1; \
-	$(TB_DIR)/run_test.sh $(TB_BIN) latency 12 $(TB_BUILD)/logs 40000000 +COUNT=2000 +DEGENERATE=200 +SQUARE=1 || status=1; \
-	exit $$status
+	@rm -rf $(TB_LATENCY_LOGS)
+	@mkdir -p $(TB_LATENCY_LOGS)
+	@printf '%s\n' $(TB_LATENCY_RUNS) | xargs -P $(TB_JOBS) -I{} sh -c \
+	  'seed=$${1%%:*}; square=$${1##*:}; $(TB_DIR)/run_test.sh $(TB_BIN) latency $$seed \
+	  $(TB_LATENCY_LOGS) 40000000 +COUNT=$(shell expr $(TB_LATENCY_RANDOM) / $(TB_LATENCY_PARTS)) \
+	  +DEGENERATE=$(shell expr $(TB_LATENCY_DEGENERATE) / $(TB_LATENCY_PARTS)) +SQUARE=$$square' sh {} \
+	  > $(TB_LATENCY_LOGS)/runs.txt; status=$$?; sort $(TB_LATENCY_LOGS)/runs.txt; \
+	  $(TB_DIR)/latency_summary.sh $(TB_LATENCY_LOGS) \
+	    $$(expr $(TB_LATENCY_RANDOM) / $(TB_LATENCY_PARTS) \* $(TB_LATENCY_PARTS) \
+	    + $(TB_LATENCY_DEGENERATE) / $(TB_LATENCY_PARTS) \* $(TB_LATENCY_PARTS)) || status=1; \
+	  exit $$status
 
 # The register names follow the specification's upper-case style, not Verible's default
 tb-lint:
