@@ -1245,12 +1245,13 @@ class msv_tb_test_slow_writes extends msv_tb_test;
   endtask
 endclass
 
-// Random jobs over the build's whole range of M, K, T and iters, on four rings, with random
-// memory latency and backpressure, and with +RESET=1 a reset in mid-traffic
+// Random jobs over the build's whole range of M, K, T and iters, on four rings (+RINGS=<n>),
+// with random memory latency and backpressure, and with +RESET=1 a reset in mid-traffic
 class msv_tb_test_random extends msv_tb_test;
   int job_count = 10;
   int reset_traffic = 0;
   int int16_percent = 50;
+  int ring_count = 4;
   int gap_max = 600;
 
   function new(msv_tb_env env);
@@ -1263,6 +1264,7 @@ class msv_tb_test_random extends msv_tb_test;
     void'($value$plusargs("JOBS=%d", job_count));
     void'($value$plusargs("RESET=%d", reset_traffic));
     void'($value$plusargs("INT16=%d", int16_percent));
+    void'($value$plusargs("RINGS=%d", ring_count));
     randomize_memory();
     env.apb.idle_max = $urandom_range(0, 8);
 
@@ -1320,7 +1322,7 @@ class msv_tb_test_random extends msv_tb_test;
     job.iters = $urandom_range(1, 31);
     job.out_mask = 4'($urandom_range(0, 15));
     job.u_int16 = $urandom_range(0, 99) < int16_percent;
-    job.ring = $urandom_range(0, 3);
+    job.ring = $urandom_range(0, ring_count - 1);
     job.tag = env.next_tag++;
     job.deadline = $urandom_range(0, 1) ? 0 : $urandom_range(1, 20000);
     env.firmware.place(job);

@@ -70,26 +70,30 @@ tb-regress:
 	python3 dv/regress.py --tb-only --tier full
 
 # The requirements' counts, 2,000 random and 200 degenerate channels per shape, on the default
-# build. Each shape is split into TB_LATENCY_PARTS runs of its own seed, run TB_JOBS at a time,
-# and the closing lines of all parts must show one latency, the table value, and every job run.
+# build. Each shape is split into TB_LATENCY_PARTS runs of their own seeds, TB_LATENCY_JOBS at
+# a time, and the closing lines of all parts must show every job run at the table latency.
 TB_LATENCY_PARTS ?= 8
+TB_LATENCY_JOBS ?= 8
 TB_LATENCY_RANDOM ?= 2000
 TB_LATENCY_DEGENERATE ?= 200
 TB_LATENCY_LOGS := $(TB_BUILD)/latency
+TB_LATENCY_COUNT = $(shell expr $(TB_LATENCY_RANDOM) / $(TB_LATENCY_PARTS))
+TB_LATENCY_DEGENERATE_COUNT = $(shell expr $(TB_LATENCY_DEGENERATE) / $(TB_LATENCY_PARTS))
 TB_LATENCY_RUNS = $(foreach part,$(shell seq 1 $(TB_LATENCY_PARTS)), \
   $(shell expr 100 + $(part)):0 $(shell expr 200 + $(part)):1)
 
 tb-latency: $(TB_BIN)
+	@test "$(BUILD)" = default || { echo "tb-latency runs on the default build only"; exit 1; }
 	@rm -rf $(TB_LATENCY_LOGS)
 	@mkdir -p $(TB_LATENCY_LOGS)
-	@printf '%s\n' $(TB_LATENCY_RUNS) | xargs -P $(TB_JOBS) -I{} sh -c \
+	@printf '%s\n' $(TB_LATENCY_RUNS) | xargs -P $(TB_LATENCY_JOBS) -I{} sh -c \
 	  'seed=$${1%%:*}; square=$${1##*:}; $(TB_DIR)/run_test.sh $(TB_BIN) latency $$seed \
-	  $(TB_LATENCY_LOGS) 40000000 +COUNT=$(shell expr $(TB_LATENCY_RANDOM) / $(TB_LATENCY_PARTS)) \
-	  +DEGENERATE=$(shell expr $(TB_LATENCY_DEGENERATE) / $(TB_LATENCY_PARTS)) +SQUARE=$$square' sh {} \
+	  $(TB_LATENCY_LOGS) 40000000 +COUNT=$(TB_LATENCY_COUNT) \
+	  +DEGENERATE=$(TB_LATENCY_DEGENERATE_COUNT) +SQUARE=$$square' sh {} \
 	  > $(TB_LATENCY_LOGS)/runs.txt; status=$$?; sort $(TB_LATENCY_LOGS)/runs.txt; \
 	  $(TB_DIR)/latency_summary.sh $(TB_LATENCY_LOGS) \
-	    $$(expr $(TB_LATENCY_RANDOM) / $(TB_LATENCY_PARTS) \* $(TB_LATENCY_PARTS) \
-	    + $(TB_LATENCY_DEGENERATE) / $(TB_LATENCY_PARTS) \* $(TB_LATENCY_PARTS)) || status=1; \
+	    $$(expr $(TB_LATENCY_PARTS) \* \( $(TB_LATENCY_COUNT) + $(TB_LATENCY_DEGENERATE_COUNT) \)) \
+	    || status=1; \
 	  exit $$status
 
 # The register names follow the specification's upper-case style, not Verible's default
