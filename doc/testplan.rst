@@ -27,6 +27,12 @@ are not repeated in the table below:
 * at the end of a test without a reset, the five RC counters equal the
   totals of the records.
 
+Unless a test sets its own memory timing, the memory model takes every
+transfer at once, returns reads after 2 to 8 cycles and write responses
+after 1 to 4, and at every read beat switches to a burst of another ID half
+of the time, so descriptor and channel data are interleaved beat by beat as
+AXI4 allows.
+
 Tests
 -----
 
@@ -185,6 +191,43 @@ and ``make tb-run TEST=<name> SEED=<n>`` runs one test.
      - ``read_error_response``, ``write_error_response``,
        ``outcome_input_bus_error``, ``flag_write_bus_error``
      - 
+   * - ``overrun_gram``, ``overrun_sigma_v``, ``overrun_u``, ``overrun_u_int16``
+     - Six jobs that request one export kind only (Gram at K = K_MAX, Σ and
+       V at K = T = K_MAX, U in FP32 or int16 at M = M_MAX, K = T = 4), at
+       the earliest releases, with WRITE_ALLOW 0 and W ready 4% of the
+       time. A job's export overruns its bank while the producer of the job
+       two places later starts writing that bank in the cycle the
+       reservation ends, and at least one such hand-over must overrun.
+       Every export is checked against its marker (see below).
+     - ``flag_write_overrun``
+     - R1
+   * - ``stall_aw``, ``stall_w``, ``stall_b``
+     - Eight random jobs of K up to 8 with random masks, half with int16 U,
+       at the earliest releases with WRITE_ALLOW 0. Only one write channel
+       is slow: AWREADY or WREADY high 3% of the time, or every write
+       response 1,500 to 3,000 cycles late. The AW and W variants must
+       overrun at least once. Markers checked.
+     - ``flag_write_overrun``
+     - R1
+   * - ``bus_error_rings``
+     - On each ring in turn, a job whose channel read fails on one row
+       (INPUT_BUS_ERROR) and a job whose export write fails on one burst
+       (Gram, V, FP32 U and int16 U on rings 0 to 3), with SLVERR and
+       DECERR alternating. After each record, BUSERR_INFO must give the
+       source, the job's own ring and the response, BUSERR_ADDR the failed
+       burst's address, and IRQ_STATUS the BUS_ERROR bit. Markers checked.
+     - ``read_error_response``, ``write_error_response``,
+       ``outcome_input_bus_error``, ``flag_write_bus_error``
+     - 
+   * - ``error_same_cycle``
+     - The memory holds the first error beat of a channel read until an
+       export write response with an error is due, and returns both in one
+       cycle. Twice, with the writer and reader on rings 1 and 2 (Gram
+       export) and then on rings 0 and 3 (U export). The writer must run
+       with WRITE_BUS_ERROR, the reader gets INPUT_BUS_ERROR, and the
+       capture registers must hold the write. Markers checked.
+     - ``outcome_input_bus_error``, ``flag_write_bus_error``
+     - 
    * - ``registers``
      - Reset values of every register, RW and RO behaviour, PSLVERR and
        zero data on unmapped addresses, ring registers ignored while the
@@ -213,6 +256,20 @@ and ``make tb-run TEST=<name> SEED=<n>`` runs one test.
        12,000.
      - ``channel_*``
      - R9
+
+Export markers
+--------------
+
+The error and slow-memory tests above check exports more strictly than the
+scoreboard. Before the doorbell, every export word of a job is filled with a
+marker pattern, and the expected words are taken from the reference model
+(the int16 U with its shifts included). After the record, every 64-bit
+export word, int16 sample and shift byte must hold either the model's value
+or its untouched marker, never a mix of the two or another job's data. A
+missing word is allowed only inside a burst that the memory failed, or in a
+job whose record carries WRITE_OVERRUN, and WRITE_OVERRUN must be set
+exactly when words outside the failed bursts are missing. A job that did
+not run must leave every marker in place.
 
 Requirement targets
 -------------------
@@ -266,6 +323,8 @@ of the regression hit. The list is ``dv/tb/cover_points.list``.
      - A write burst of the largest length, or a beat with some strobes low
    * - ``reads_outstanding_16``
      - Sixteen read bursts were outstanding at once
+   * - ``read_interleave``
+     - A read beat of one burst came between two beats of another
 
 Not covered here
 ----------------
@@ -273,8 +332,7 @@ Not covered here
 The following are not covered by the top-level tests. R10 (cycles per
 reflector) and R12 (the tables of the reduced builds) belong to the
 Householder unit test and the schedule generator, and the regression runs
-on the default build only. The int16 U export is not built yet (the U
-builder listing says that such a job gets the FP32 words), so no test
-requests it. The rule that a counter event in the cycle of its clear is
+on the default build only. Only the error and slow-memory tests
+request the int16 U export, because the scoreboard checks U in FP32 only. The rule that a counter event in the cycle of its clear is
 kept has no test, because the cycle of a counter event cannot be seen at
 the ports.

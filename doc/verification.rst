@@ -276,9 +276,12 @@ checks each record and the exports in memory against the reference model.
    * - ``msv_tb_axi_memory``
      - AXI4 slave with a sparse byte memory. Random ready and valid on every
        channel, random read and write latencies, interleaving of read data
-       of different IDs, slow address ranges and SLVERR or DECERR by address
-       range. Responses of one ID stay in order. It checks the master
-       against the AXI rules of the interface specification.
+       of different IDs beat by beat, slow address ranges and SLVERR or
+       DECERR by address range. It can hold an error read beat and an error
+       write response until both are due and return them in one cycle.
+       Responses of one ID stay in order. It logs every error response the
+       master accepts, and checks the master against the AXI rules of the
+       interface specification.
    * - ``msv_tb_apb_driver``
      - APB4 master with random idle cycles, random PSTRB and PPROT (the
        block ignores both) and a check that every access completes without

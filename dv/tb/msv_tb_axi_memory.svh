@@ -10,7 +10,13 @@ class msv_tb_axi_knobs;
   int read_latency_max = 8;
   int write_latency_min = 1;
   int write_latency_max = 4;
-  int read_interleave_percent = 0;
+  // Chance that the next read beat comes from another ID's burst, as AXI4 allows
+  int read_interleave_percent = 50;
+  // Cycles that WREADY stays low after every accepted write beat
+  int w_beat_gap = 0;
+  // Hold an error read beat and an error write response until both can go in one cycle
+  bit pair_errors = 0;
+  int pair_timeout = 20_000;
 
   function void set_ready_percent(int percent);
     ar_ready_percent = percent;
@@ -38,6 +44,16 @@ class msv_tb_write_burst;
   longint unsigned ready_cycle;
   bit [1:0] resp;
   int owners[$];
+endclass
+
+// An error response as it was accepted by the master
+class msv_tb_error_event;
+  longint unsigned cycle;
+  longint unsigned timebase;
+  bit is_write;
+  longint unsigned addr;
+  int beats;
+  bit [1:0] resp;
 endclass
 
 class msv_tb_error_region;
@@ -88,9 +104,18 @@ class msv_tb_axi_memory;
   msv_tb_write_burst responses[$];
   bit b_valid_driven;
 
+  // Error responses accepted, in order
+  msv_tb_error_event error_events[$];
+  longint unsigned paired_error_cycle;
+  int paired_errors;
+  longint unsigned pair_wait_start;
+  msv_tb_read_burst last_beat_burst;
+  int read_interleaves;
+
   bit ar_ready_driven;
   bit aw_ready_driven;
   bit w_ready_driven;
+  int w_gap_left;
 
   // Previous-cycle payloads for the stability rule
   bit ar_waiting;
@@ -263,7 +288,10 @@ class msv_tb_axi_memory;
     ar_waiting = 0;
     aw_waiting = 0;
     w_waiting = 0;
+    w_gap_left = 0;
     cycles_out_of_reset = 0;
+    last_beat_burst = null;
+    pair_wait_start = cycle;
   endfunction
 
   function bit chance(int percent);
@@ -306,6 +334,7 @@ class msv_tb_axi_memory;
       sample_write_response();
       apply_write_beats();
       drive_read_address();
+      decide_pair();
       drive_read_data();
       drive_write_channels();
       drive_write_response();
@@ -398,6 +427,15 @@ class msv_tb_axi_memory;
       if (cycles_out_of_reset > 3) protocol_check(1'b0, "RREADY low with RVALID high");
       return;
     end
+    if (current_read.resp != RESP_OKAY && current_read.beat == 0) begin
+      log_error(0, current_read.addr, current_read.beats, current_read.resp);
+    end
+    if (last_beat_burst != null && last_beat_burst != current_read &&
+        last_beat_burst.beat != 0 && last_beat_burst.beat < last_beat_burst.beats) begin
+      read_interleaves++;
+      msv_tb_report::hit("read_interleave");
+    end
+    last_beat_burst = current_read;
     current_read.beat++;
     r_valid_driven = 0;
     if (current_read.beat == current_read.beats) begin
@@ -412,6 +450,61 @@ class msv_tb_axi_memory;
     end
   endfunction
 
+  function void log_error(bit is_write, longint unsigned addr, int beats, bit [1:0] resp);
+    msv_tb_error_event event_entry;
+    event_entry = new();
+    event_entry.cycle = cycle;
+    event_entry.timebase = timebase_now;
+    event_entry.is_write = is_write;
+    event_entry.addr = addr;
+    event_entry.beats = beats;
+    event_entry.resp = resp;
+    if (error_events.size() > 0 && error_events[$].cycle == cycle &&
+        error_events[$].is_write != is_write) begin
+      paired_errors++;
+      paired_error_cycle = cycle;
+    end
+    error_events.push_back(event_entry);
+  endfunction
+
+  // With pair_errors, the first error beat of a read and an error write response wait for each
+  // other, so the master sees both in one cycle
+  msv_tb_read_burst pair_read;
+  bit pair_release;
+  bit hold_read_error;
+  bit hold_write_error;
+
+  function void decide_pair();
+    msv_tb_read_burst candidates[$];
+    bit [15:0] seen_ids;
+    bit write_ready;
+    pair_read = null;
+    pair_release = 0;
+    hold_read_error = 0;
+    hold_write_error = 0;
+    if (!knobs.pair_errors) return;
+    seen_ids = '0;
+    foreach (pending_reads[i]) begin
+      if (!seen_ids[pending_reads[i].id]) begin
+        seen_ids[pending_reads[i].id] = 1'b1;
+        if (pending_reads[i].resp != RESP_OKAY && pending_reads[i].beat == 0 &&
+            pending_reads[i].ready_cycle <= cycle && pair_read == null)
+          pair_read = pending_reads[i];
+      end
+    end
+    if (r_valid_driven) pair_read = null;
+    write_ready = !b_valid_driven && responses.size() > 0 && responses[0].resp != RESP_OKAY &&
+        responses[0].ready_cycle <= cycle;
+    if (pair_read != null && write_ready) begin
+      pair_release = 1;
+    end else if (pair_read == null && !write_ready) begin
+      pair_wait_start = cycle;
+    end else if (cycle - pair_wait_start <= longint'(knobs.pair_timeout)) begin
+      hold_read_error  = pair_read != null;
+      hold_write_error = write_ready;
+    end
+  endfunction
+
   // Oldest burst of each ID that may return data now, in arrival order
   function msv_tb_read_burst pick_read();
     msv_tb_read_burst candidates[$];
@@ -421,6 +514,14 @@ class msv_tb_axi_memory;
       if (!seen_ids[pending_reads[i].id]) begin
         seen_ids[pending_reads[i].id] = 1'b1;
         if (pending_reads[i].ready_cycle <= cycle) candidates.push_back(pending_reads[i]);
+      end
+    end
+    if (hold_read_error) begin
+      foreach (candidates[i]) begin
+        if (candidates[i] == pair_read) begin
+          candidates.delete(i);
+          break;
+        end
       end
     end
     if (candidates.size() == 0) return null;
@@ -436,7 +537,10 @@ class msv_tb_axi_memory;
       other = pick_read();
       if (other != null) burst = other;
     end
-    if (burst == null || burst.ready_cycle > cycle || !chance(knobs.r_valid_percent)) begin
+    if (hold_read_error && burst == pair_read) burst = null;
+    if (pair_release) burst = pair_read;
+    if (burst == null || burst.ready_cycle > cycle ||
+        (!pair_release && !chance(knobs.r_valid_percent))) begin
       vif.cb.rvalid <= 1'b0;
       return;
     end
@@ -500,6 +604,7 @@ class msv_tb_axi_memory;
       w_payload = payload;
       return;
     end
+    w_gap_left = knobs.w_beat_gap;
     write_beat_data.push_back(vif.cb.wdata);
     write_beat_strobe.push_back(vif.cb.wstrb);
     write_beat_last.push_back(vif.cb.wlast);
@@ -564,7 +669,8 @@ class msv_tb_axi_memory;
 
   task drive_write_channels();
     aw_ready_driven = chance(knobs.aw_ready_percent);
-    w_ready_driven  = chance(knobs.w_ready_percent);
+    w_ready_driven  = chance(knobs.w_ready_percent) && w_gap_left == 0;
+    if (w_gap_left > 0) w_gap_left--;
     vif.cb.awready <= aw_ready_driven;
     vif.cb.wready  <= w_ready_driven;
   endtask
@@ -579,6 +685,7 @@ class msv_tb_axi_memory;
     end
     burst = responses.pop_front();
     b_valid_driven = 0;
+    if (burst.resp != RESP_OKAY) log_error(1, burst.addr, burst.beats, burst.resp);
     foreach (burst.owners[i]) begin
       int key;
       key = burst.owners[i];
@@ -595,9 +702,8 @@ class msv_tb_axi_memory;
 
   task drive_write_response();
     if (b_valid_driven) return;
-    if (responses.size() == 0 || responses[0].ready_cycle > cycle || !chance(
-            knobs.b_valid_percent
-        )) begin
+    if (responses.size() == 0 || responses[0].ready_cycle > cycle || hold_write_error ||
+        (!pair_release && !chance(knobs.b_valid_percent))) begin
       vif.cb.bvalid <= 1'b0;
       return;
     end

@@ -120,6 +120,7 @@ class msv_tb_job;
   endfunction
 
   function int u_beats();
+    if (u_int16) return 1 + t * ((m + 7) / 8);
     return t * m_quads();
   endfunction
 

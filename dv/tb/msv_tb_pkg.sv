@@ -13,6 +13,7 @@ package msv_tb_pkg;
   `include "msv_tb_firmware.svh"
   `include "msv_tb_env.svh"
   `include "msv_tb_tests.svh"
+  `include "msv_tb_tests_errors.svh"
 
   function automatic msv_tb_test create_test(string name, msv_tb_env env);
     msv_tb_test_single single;
@@ -151,7 +152,7 @@ package msv_tb_pkg;
         slow_writes = new(env);
         return slow_writes;
       end
-      default: return null;
+      default: return create_error_test(name, env);
     endcase
   endfunction
 
