@@ -17,6 +17,9 @@ class msv_tb_export_ledger;
   int partial;
   bit checked;
   string first_problem;
+  int wrong_kind;
+  int wrong_index;
+  bit [63:0] wrong_seen;
 
   // Model scratch for the int16 U export
   int h_words[msv_pkg::M_MAX*msv_pkg::K_MAX];
@@ -135,6 +138,7 @@ class msv_tb_export_ledger;
     wrong = 0;
     partial = 0;
     first_problem = "";
+    wrong_kind = -1;
     foreach (units[kind]) begin
       missing[kind] = 0;
       missing_in_error[kind] = 0;
@@ -167,6 +171,11 @@ class msv_tb_export_ledger;
                                       unit.addr);
         end else if (seen != unit.value) begin
           wrong++;
+          if (wrong_kind < 0) begin
+            wrong_kind  = kind;
+            wrong_index = i;
+            wrong_seen  = seen;
+          end
           if (first_problem == "")
             first_problem = $sformatf("%s unit %0d at 0x%0h: expected %0h, seen %0h",
                                       msv_tb_scoreboard::export_name(kind), i, unit.addr,
@@ -257,8 +266,9 @@ class msv_tb_test_errors extends msv_tb_test;
     end
     outside = ledger.total_missing_outside_errors();
     msv_tb_report::check(ledger.wrong == 0 && ledger.partial == 0, $sformatf(
-                         "%s: %0d export units wrong, %0d partly written; %s", job.describe(),
-                         ledger.wrong, ledger.partial, ledger.first_problem));
+                         "%s: %0d export units wrong, %0d partly written; %s%s", job.describe(),
+                         ledger.wrong, ledger.partial, ledger.first_problem,
+                         owner_of_word(ledger)));
     msv_tb_report::check(job.flags[FLAG_WRITE_OVERRUN] == (outside > 0), $sformatf(
                          "%s: WRITE_OVERRUN %0d with %0d units missing outside failed bursts",
                          job.describe(), job.flags[FLAG_WRITE_OVERRUN], outside));
@@ -269,6 +279,21 @@ class msv_tb_test_errors extends msv_tb_test;
                         ledger.missing[2], ledger.missing[3],
                         ledger.total_missing() - outside));
     ledger.revoke(env.memory);
+  endfunction
+
+  // Which other job's export holds the first wrong word, at the same place in its export
+  function string owner_of_word(msv_tb_export_ledger ledger);
+    int kind;
+    int index;
+    kind  = ledger.wrong_kind;
+    index = ledger.wrong_index;
+    if (kind < 0) return "";
+    foreach (ledgers[i]) begin
+      if (ledgers[i] != ledger && index < ledgers[i].units[kind].size() &&
+          ledgers[i].units[kind][index].value == ledger.wrong_seen)
+        return $sformatf(" (the same word of job %0d)", ledgers[i].job.id);
+    end
+    return " (no other job of the test has this word there)";
   endfunction
 
   function void check_ledgers();
