@@ -35,6 +35,29 @@ Failing tests
        U builder was widened to beat writes, so the abort of an overrunning
        U export is suspected to come too late for the new write timing. It
        must be fixed before a release.
+   * - ``tb/k8/overrun_gram/1``, ``tb/k8/overrun_sigma_v/1``,
+       ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``
+     - Data corruption under slow memory, for every export kind. When an
+       export overruns its bank while the producer of the job two places
+       later starts writing that bank, the older export still writes words
+       of the newer job (job 2 holds job 4's words: 36 of 128 FP32 U words,
+       32 int16 samples, 16 V words, 4 Gram words). The specification
+       allows missing words with WRITE_OVERRUN only. It must be fixed before
+       a release.
+   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``
+     - Records carry WRITE_OVERRUN although every export word was written
+       and is exact, when only AWREADY or only the write responses are
+       slow. The tests require WRITE_OVERRUN exactly when words are
+       missing. The specification does not yet say whether an export that
+       waits only for address acceptance or for responses past its
+       reservation counts as overrun. In ``stall_b`` a job whose only
+       export wrote no beat also posts a wb_time although no response
+       arrived, which the specification does not define.
+   * - ``tb/k8/bus_error_rings/1``, ``tb/k8/error_same_cycle/1``
+     - BUSERR_INFO reports ring 0 for channel read and export write errors
+       of jobs on rings 1 to 3. The tests expect the job's own ring. Source,
+       response and BUSERR_ADDR are right, and every job gets its own
+       outcome or flag.
    * - ``model-dc-probe``
      - 24 of 120,001 synthetic tridiagonal matrices miss the 1e-4 residual
        at iters = 10 (worst 1.0e-2), because a root very close to its own
