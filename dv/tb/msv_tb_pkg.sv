@@ -13,6 +13,7 @@ package msv_tb_pkg;
   `include "msv_tb_firmware.svh"
   `include "msv_tb_env.svh"
   `include "msv_tb_tests.svh"
+  `include "msv_tb_tests_errors.svh"
 
   function automatic msv_tb_test create_test(string name, msv_tb_env env);
     msv_tb_test_single single;
@@ -171,7 +172,7 @@ package msv_tb_pkg;
         mixed_iters = new(env);
         return mixed_iters;
       end
-      default: return null;
+      default: return create_error_test(name, env);
     endcase
   endfunction
 
