@@ -15,18 +15,18 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tb/latency/1``
+   * - ``tb/default/latency/1``
      - The schedule gives 6,211 cycles for M=64, K=16, T=16, iters=10 against
        the cap of 6,000 (see missed targets). The test measures zero spread
        and fails on the cap.
-   * - ``tb/rings/1``
+   * - ``tb/default/rings/1``
      - Three lower-priority candidates are rejected with RELEASE_CONFLICT
        although the higher-priority heads would still fit. The releases are
        296, 2,641 and 3,609 cycles apart, so several constraints of the
        what-if check sit exactly on their limits, and a one-cycle error in
        the check is suspected. The same four jobs spaced further apart are
        admitted (msv_cmd unit test ``what-if rings``).
-   * - ``tb/slow_writes/1``
+   * - ``tb/default/slow_writes/1``
      - Data corruption under slow memory, fixed in the RTL but not yet
        confirmed by this test. With write responses slower than the drain
        bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) had 120 of its
@@ -41,6 +41,30 @@ Failing tests
        job 3's export request closer to job 1's abort. A tracker is now
        released only by a response of the job it tracks. The test stays on
        this list until it passes on the default build.
+   * - ``tb/k8/overrun_gram/1``, ``tb/k8/overrun_sigma_v/1``,
+       ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``
+     - Data corruption under slow memory, for every export kind, with the
+       same cause as ``slow_writes`` and the same fix. When an export
+       overran its bank while the producer of the job two places later
+       started writing that bank, the older export wrote words of the newer
+       job (job 2 held job 4's words: 36 of 128 FP32 U words, 32 int16
+       samples, 16 V words, 4 Gram words). The tests stay on this list until
+       they pass again.
+   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``
+     - Records carry WRITE_OVERRUN although every export word was written
+       and is exact, when only AWREADY or only the write responses are
+       slow. The tests require WRITE_OVERRUN exactly when words are
+       missing, but the specification (Exports) counts an export as being
+       written until its last write response, so the flag can come with
+       complete data. The tests or the specification must change. In
+       ``stall_b`` a job whose only export wrote no beat also posts a
+       wb_time although no response arrived, which the specification does
+       not define yet.
+   * - ``tb/k8/bus_error_rings/1``, ``tb/k8/error_same_cycle/1``
+     - BUSERR_INFO reported ring 0 for channel read and export write errors
+       of jobs on rings 1 to 3. Prefetch and export requests now carry the
+       job's ring and msv_dma reports it. The tests stay on this list until
+       they pass again.
    * - ``model-dc-probe``
      - 24 of 120,001 synthetic tridiagonal matrices miss the 1e-4 residual
        at iters = 10 (worst 1.0e-2), because a root very close to its own
