@@ -583,7 +583,12 @@ most 16 beats at a time, so a small export never waits for the whole of a
 large one. If an export is still being written when its bank's reservation
 ends, because memory was slower than the drain bound, it stops before any
 beat carries data of a newer job (the remaining beats of an issued burst
-are written with WSTRB low) and its record carries WRITE_OVERRUN.
+are written with WSTRB low) and its record carries WRITE_OVERRUN. An
+export counts as being written until the write response of its last
+burst arrives. WRITE_OVERRUN is therefore also set when every beat has
+reached memory but a write address or a write response of the export came
+after the reservation end, and the flag alone does not tell whether words
+are missing.
 
 .. list-table::
    :header-rows: 1
