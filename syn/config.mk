@@ -6,16 +6,18 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
-# Packages, then the unit file lists passed in by syn/rules.mk
-MSV_FILE_LISTS ?= $(MSV_ROOT)/rtl/fpu/files.f
-export VERILOG_FILES = $(MSV_ROOT)/rtl/msv_pkg.sv \
-                       $(MSV_ROOT)/rtl/msv_sched_pkg.sv \
-                       $(addprefix $(MSV_ROOT)/,$(shell cat $(MSV_FILE_LISTS)))
+# Sources and build defines passed in by syn/rules.mk
+MSV_FILES ?= $(MSV_ROOT)/rtl/msv_pkg.sv $(MSV_ROOT)/rtl/msv_sched_pkg.sv \
+             $(addprefix $(MSV_ROOT)/,$(shell cat $(MSV_ROOT)/rtl/fpu/files.f))
+export VERILOG_FILES = $(MSV_FILES)
+export VERILOG_DEFINES ?=
 export SDC_FILE = $(MSV_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 0
+export SYNTH_HIERARCHICAL ?= 0
+# The area script maps in one pass, the speed script in five, too slow past 100,000 cells
+export ABC_AREA ?= 0
 export ADDER_MAP_FILE :=
 
 # Slow corner by default, both corners in the timing report

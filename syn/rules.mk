@@ -1,28 +1,70 @@
-# Synthesis and floorplan-level timing with the OpenROAD flow scripts
+# Synthesis and timing with the OpenROAD flow scripts, outside CI
 FLOW_HOME ?= /opt/orfs/flow
-SYN_UNIT_DIR = build/fpu/syn/$(UNIT)
+BUILD ?= default
+# STA on the floorplanned netlist, or on the synthesized one for units whose floorplan
+# (macro placement, timing repair) would take hours
+SYN_STAGE ?= floorplan
+SYN_DIR = build/syn/$(BUILD)
+SYN_UNIT_DIR = $(SYN_DIR)/$(UNIT)
+SYN_RESULTS ?= $(SYN_DIR)/results.txt
 SYN_OPS = msv_fp_add msv_fp_mul msv_fp_cmac msv_fp_div msv_fp_recip msv_fp_sqrt \
           msv_fp_i2f msv_fp_f2i16
-# Common and FPU lists first, then every other unit
-SYN_FILE_LISTS ?= rtl/fpu/files.f $(filter-out rtl/fpu/files.f,$(sort $(wildcard rtl/*/files.f)))
+
+# Units of the default build, smallest first
+SYN_UNITS ?= msv_regs msv_xbuf msv_reflstore msv_dma msv_cmd msv_chbuf msv_gram msv_back \
+             msv_ubuild msv_dc_engine msv_hh
+
+# Parameters of a unit that is instantiated with non-default ones, its largest instance
+SYN_PARAMS_msv_xbuf = WORDS 4096 WR_WORDS 4
+SYN_PARAMS ?= $(SYN_PARAMS_$(UNIT))
+
+# Sources: the packages, then the lists of the build in order, one level of -f expanded
+SYN_FILE_LISTS ?= rtl/msv_files.f
+SYN_FILES = $(shell { echo rtl/msv_pkg.sv rtl/msv_sched_pkg.sv; cat $(SYN_FILE_LISTS); } | \
+              awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' | \
+              tr ' ' '\n' | awk 'NF && !seen[$$0]++')
+SYN_DEFINES = $(shell sed -n 's/^+define+\(.*\)/-D \1/p' rtl/builds/msv_$(BUILD).f)
+
+ABC_AREA ?= 0
+SYN_HIER ?= 0
 SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSV_ROOT=$(CURDIR) UNIT=$(UNIT) \
-           MSV_FILE_LISTS="$(addprefix $(CURDIR)/,$(SYN_FILE_LISTS))" \
-           WORK_HOME=$(CURDIR)/$(SYN_UNIT_DIR)
+           MSV_FILES="$(addprefix $(CURDIR)/,$(SYN_FILES))" \
+           VERILOG_DEFINES="$(SYN_DEFINES)" ABC_AREA=$(ABC_AREA) SYNTH_HIERARCHICAL=$(SYN_HIER) \
+           VERILOG_TOP_PARAMS="$(SYN_PARAMS)" WORK_HOME=$(CURDIR)/$(SYN_UNIT_DIR)
+SYN_STA_STEM = $(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan)
 
-.PHONY: synth synth-ops
+.PHONY: synth synth-ops synth-units synth-top
 
 synth:
 	@test -n "$(UNIT)" || { echo "synth: set UNIT=<module>"; exit 1; }
 	@mkdir -p $(SYN_UNIT_DIR)
-	$(SYN_FLOW) synth floorplan
-	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta > $(SYN_UNIT_DIR)/sta.log 2>&1
-	@python3 syn/slack.py $(UNIT) $(SYN_UNIT_DIR)/sta.log
+	$(SYN_FLOW) synth $(if $(filter synth,$(SYN_STAGE)),,floorplan)
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
+	  MSV_STA_STEM=$(SYN_STA_STEM) > $(SYN_UNIT_DIR)/sta.log 2>&1
+	@python3 syn/slack.py $(UNIT) $(BUILD) $(SYN_STAGE) $(SYN_UNIT_DIR) $(SYN_RESULTS)
 
 # Every operator, keeping going past a miss, then the table
 synth-ops:
-	@mkdir -p build/fpu/syn
-	@rm -f build/fpu/syn/ops.txt
+	@mkdir -p $(SYN_DIR)
+	@rm -f $(SYN_DIR)/ops.txt
 	@status=0; for unit in $(SYN_OPS); do \
-	  $(MAKE) --no-print-directory synth UNIT=$$unit SYN_FILE_LISTS=rtl/fpu/files.f || status=1; \
-	done; cat build/fpu/syn/ops.txt; exit $$status
+	  $(MAKE) --no-print-directory synth UNIT=$$unit SYN_FILE_LISTS=rtl/fpu/files.f \
+	    SYN_RESULTS=$(SYN_DIR)/ops.txt || status=1; \
+	done; cat $(SYN_DIR)/ops.txt; exit $$status
+
+# Every unit of the build, one at a time, each timed on its synthesized netlist. The large
+# ones need more than 5 GB, so each run takes the machine's big-job lock.
+synth-units:
+	@mkdir -p $(SYN_DIR)
+	@status=0; for unit in $(SYN_UNITS); do \
+	  flock /tmp/msv-big.lock $(MAKE) --no-print-directory synth UNIT=$$unit SYN_STAGE=synth \
+	    ABC_AREA=1 || status=1; \
+	done; cat $(SYN_RESULTS); exit $$status
+
+# The whole design flattened, at a reduced build by default
+synth-top: BUILD = k8
+synth-top:
+	@mkdir -p build/syn/$(BUILD)
+	flock /tmp/msv-big.lock $(MAKE) --no-print-directory synth UNIT=msv_top BUILD=$(BUILD) \
+	  SYN_STAGE=synth ABC_AREA=1

@@ -1,9 +1,15 @@
-# Worst setup and hold path of the floorplanned netlist, per corner
+# Worst setup and hold path per corner, on the netlist named by MSV_STA_STEM
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 2_floorplan.odb 2_floorplan.sdc
+set stem $::env(MSV_STA_STEM)
+load_design $stem.odb $stem.sdc
 
 # Reset nets are unbuffered before placement, so we time data pins only
 set_false_path -from [get_ports rst_n]
+
+# High-fanout nets leave synthesis unbuffered. We buffer them as the flow does after global
+# placement, so the report shows logic paths instead of single gates driving hundreds of pins.
+source $::env(PLATFORM_DIR)/setRC.tcl
+repair_design
 
 foreach corner $::env(CORNERS) {
   puts "corner $corner setup"

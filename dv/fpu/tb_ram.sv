@@ -198,7 +198,7 @@ endmodule
 
 module tb_ram;
 
-  localparam int unsigned CASES = 9;
+  localparam int unsigned CASES = 10;
 
   logic clk = 1'b0;
   int checks[CASES];
@@ -298,6 +298,17 @@ module tb_ram;
       .checks(checks[8]),
       .errors(errors[8]),
       .done(done[8])
+  );
+  // Householder lane bank, a depth that is not a power of two
+  tb_ram_1r1w_pair #(
+      .WIDTH(64),
+      .DEPTH(17),
+      .SEED (25)
+  ) u_r4 (
+      .clk(clk),
+      .checks(checks[9]),
+      .errors(errors[9]),
+      .done(done[9])
   );
 
   // Reset synchronizer: asynchronous assert, release on the second edge

@@ -41,9 +41,11 @@ module msv_back_store
     // A row load writes one column word per lane, a column write one word per row
     assign wr_addr_lane[lane] = wr_row_load ? KIDX_W'(lane) - wr_shift : wr_addr;
 
+    // Small lane RAMs go to register-file macros too, because together they hold 64 kbit
     msv_ram_1r1w #(
         .WIDTH(WORD_W),
-        .DEPTH(K_MAX)
+        .DEPTH(K_MAX),
+        .FLOP_MAX_BITS(0)
     ) u_ram (
         .clk    (clk),
         .wr_en  (wr_valid && wr_en_lane[lane]),

@@ -1,7 +1,9 @@
 // Single-port RAM wrapper
 module msv_ram_1p #(
     parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 256
+    parameter int unsigned DEPTH = 256,
+    // Largest array kept in flops in synthesis
+    parameter int unsigned FLOP_MAX_BITS = 4096
 ) (
     input  logic                     clk,
     input  logic                     en,
@@ -11,8 +13,6 @@ module msv_ram_1p #(
     output logic [        WIDTH-1:0] rdata
 );
 
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-
 `ifdef SYNTHESIS
   localparam bit MACRO_BUILD = 1'b1;
 `elsif MSV_RAM_MACROS
@@ -21,7 +21,7 @@ module msv_ram_1p #(
   localparam bit MACRO_BUILD = 1'b0;
 `endif
 
-  // Arrays above the flow's memory limit go to macros
+  // Arrays above the limit go to macros
   localparam bit USE_MACROS = MACRO_BUILD && ((WIDTH * DEPTH) > FLOP_MAX_BITS);
 
   if (USE_MACROS) begin : g_macro

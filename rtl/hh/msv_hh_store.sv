@@ -109,9 +109,12 @@ module msv_hh_store
       assign ram_rd_en   = row_rd_valid && (row_rd_bank == buffer[0]);
       assign ram_rd_addr = bank_word(lane_t'(bank), row_rd_index);
 
+      // Every lane bank is a register-file macro although it is small, because the 64 banks
+      // hold 70 kbit at K_MAX 32 and would otherwise be about 430,000 flop-array cells.
       msv_ram_1r1w #(
           .WIDTH($bits(msv_cfp32_t)),
-          .DEPTH(BANK_DEPTH)
+          .DEPTH(BANK_DEPTH),
+          .FLOP_MAX_BITS(0)
       ) u_ram (
           .clk    (clk),
           .wr_en  (ram_wr_en),
