@@ -36,11 +36,14 @@ SYN_STA_STEM = $(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan)
 
 .PHONY: synth synth-ops synth-units synth-top
 
+# A command prefix for the memory-hungry steps, such as a lock shared with other large jobs
+SYN_LOCK ?=
+
 synth:
 	@test -n "$(UNIT)" || { echo "synth: set UNIT=<module>"; exit 1; }
 	@mkdir -p $(SYN_UNIT_DIR)
 	$(SYN_FLOW) synth $(if $(filter synth,$(SYN_STAGE)),,floorplan)
-	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
+	$(SYN_LOCK) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
 	  MSV_STA_STEM=$(SYN_STA_STEM) > $(SYN_UNIT_DIR)/sta.log 2>&1
 	@python3 syn/slack.py $(UNIT) $(BUILD) $(SYN_STAGE) $(SYN_UNIT_DIR) $(SYN_RESULTS)
 
@@ -53,18 +56,16 @@ synth-ops:
 	    SYN_RESULTS=$(SYN_DIR)/ops.txt || status=1; \
 	done; cat $(SYN_DIR)/ops.txt; exit $$status
 
-# Every unit of the build, one at a time, each timed on its synthesized netlist. The large
-# ones need more than 5 GB, so each run takes the machine's big-job lock.
+# Every unit of the build, one at a time, each flattened and timed on its synthesized netlist.
+# Kept hierarchy is no faster, because the front end makes every lane instance its own module.
 synth-units:
 	@mkdir -p $(SYN_DIR)
 	@status=0; for unit in $(SYN_UNITS); do \
-	  flock /tmp/msv-big.lock $(MAKE) --no-print-directory synth UNIT=$$unit SYN_STAGE=synth \
-	    ABC_AREA=1 || status=1; \
+	  $(MAKE) --no-print-directory synth UNIT=$$unit SYN_STAGE=synth ABC_AREA=1 || status=1; \
 	done; cat $(SYN_RESULTS); exit $$status
 
 # The whole design flattened, at a reduced build by default
 synth-top: BUILD = k8
 synth-top:
 	@mkdir -p build/syn/$(BUILD)
-	flock /tmp/msv-big.lock $(MAKE) --no-print-directory synth UNIT=msv_top BUILD=$(BUILD) \
-	  SYN_STAGE=synth ABC_AREA=1
+	$(MAKE) --no-print-directory synth UNIT=msv_top BUILD=$(BUILD) SYN_STAGE=synth ABC_AREA=1

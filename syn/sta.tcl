@@ -9,7 +9,7 @@ set_false_path -from [get_ports rst_n]
 # High-fanout nets leave synthesis unbuffered. We buffer them as the flow does after global
 # placement, so the report shows logic paths instead of single gates driving hundreds of pins.
 source $::env(PLATFORM_DIR)/setRC.tcl
-repair_design
+repair_design -pre_placement
 
 foreach corner $::env(CORNERS) {
   puts "corner $corner setup"
