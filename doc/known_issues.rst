@@ -73,18 +73,21 @@ is met at 11,327.
 Not built or not run
 --------------------
 
-* The full design has not been synthesized (``make synth`` runs one unit at
-  a time), and ``make pnr`` and the gate-level check from X in Icarus have
-  not been run. Only the FP operators, msv_dma, msv_hh_store, the Householder lane tree (now msv_fp_lane_tree)
-  and msv_reflstore were synthesized alone, at floorplan level.
-* Timing risks seen by reading, not measured: the schedule calculator
-  evaluates all five latency functions in one cycle, the D&C lanes have
-  one-cycle 32-way selects, the sort network has two comparator stages per
-  register, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 mux from
-  its lanes.
+* msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
+  whole, the flattened run of msv_gram did not finish, and neither has the flattened design at any build
+  (``make synth-top``). From one Householder lane (72,015 cells, 1.3 GB in
+  Yosys), a flattened run of a stage with 32 lanes of FP operators is
+  estimated at well over 5 GB and more than an hour. The other units,
+  one Householder lane, the Householder and reflector stores and the sort
+  network of msv_back were synthesized alone and meet 3 ns at both corners
+  on the synthesized netlist (Synthesis, section Units of the default build).
+  ``make pnr`` and the gate-level check from X in Icarus have not been run.
+* Timing risks seen by reading, not measured: the D&C lanes have one-cycle
+  32-way selects, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 select
+  of its lanes' outputs.
 * Area is large and unmeasured at the top level. Each D&C lane has its own
   set of 21 FP operators in msv_dcsec and msv_dcvec (1,344 over both
-  engines), and the Householder lane banks are flops.
+  engines), and the lane RAMs of msv_dcvec (131 kbit per engine) are flops.
 * Coverage (90% of lines and branches) is not measured, and formal proofs
   are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
   K_MAX = 4 (depths 20, 16 and 14), and after the bus-error port change its

@@ -51,7 +51,7 @@ dominant columns.
 | `rtl/` | RTL, one folder per unit, packages and `msv_top.sv` |
 | `dv/` | unit testbenches, the C reference model, the top-level testbench, regression and mutant scripts |
 | `doc/` | specification (`interface.rst`, `pipeline.rst`, `numerics.rst`, `schedule.rst`, the stage listings `ops_*.rst`), design review, test plan, verification, known issues |
-| `syn/` | ASAP7 synthesis flow for single units |
+| `syn/` | ASAP7 synthesis and timing flow, per unit or whole |
 | `sw/` | C register header |
 | `formal/` | SymbiYosys proofs of msv_cmd at K_MAX = 4 |
 
@@ -93,6 +93,7 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | Householder step of length i | about 90 + i cycles | 84 + i cycles | `make hh-test` |
 | Secular iteration at merge size L | about 50 + L cycles | L + 52 cycles | `make dc-test-default` |
 | FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
+| Units at 3 ns, both corners | positive setup slack | +663 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist; msv_hh, msv_back, msv_ubuild and msv_dc_engine not synthesized whole | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
 
 The accuracy figures come from the C reference model, which the RTL matches
 bit for bit in the unit tests and in the top-level scoreboard. The stage

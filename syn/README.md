@@ -2,48 +2,60 @@
 
 Every unit is synthesized with the stock OpenROAD flow scripts on ASAP7 from
 one configuration (`config.mk`) and one constraint file (`constraint.sdc`).
-The unit is picked by its module name, so `make synth UNIT=msv_fp_div`
-synthesizes the divider alone. The flow runs Yosys with the slang front end,
-then the floorplan step, and `sta.tcl` reports the worst setup and hold path
-of the floorplanned netlist at the slow (WC) and fast (BC) corners. Results go
-to `build/fpu/syn/<unit>/`, and nothing from there is committed.
+The unit is picked by its module name and the build by the name of its file
+list in `rtl/builds/`, so `make synth UNIT=msv_fp_div` synthesizes the divider
+of the default build and `make synth UNIT=msv_top BUILD=k8` the whole K_MAX 8
+design, flattened. Results go to `build/syn/<build>/<unit>/`, one line per run
+is appended to `build/syn/<build>/results.txt`, and nothing from there is
+committed.
+
+| Target | What it runs |
+|---|---|
+| `make synth UNIT=<module> [BUILD=<build>]` | Yosys, then the floorplan step, then `sta.tcl` on the floorplanned netlist |
+| `make synth UNIT=<module> SYN_STAGE=synth` | Yosys, then `sta.tcl` on the synthesized netlist |
+| `make synth-ops` | every FP operator, floorplan level, with the speed ABC script |
+| `make synth-units` | every unit of the default build (`SYN_UNITS`), synthesized netlist, area ABC script |
+| `make synth-top [BUILD=k8]` | the whole design flattened, synthesized netlist, area ABC script |
+
+None of these is part of CI. `SYN_LOCK` puts a command prefix in front of the
+timing step, such as a lock shared with other large jobs. `ABC_AREA=1`
+selects the flow's one-pass area mapping script instead of the five-pass
+speed script, which took most of a seven-minute run on the 82,000-cell
+Householder store. The area script's netlists are usually a little slower. A unit that is instantiated
+with other parameters than its defaults is synthesized at its largest
+instance (`SYN_PARAMS_<unit>` in `rules.mk`, so msv_xbuf is built with the
+4,096 words of the U export).
+
+## Constraints and timing
 
 The constraints give one 3,000 ps clock on `clk`. Every other input has a
 maximum delay of 300 ps and a minimum of 30 ps, and every output the same,
-because the ports of a unit are registered on the far side. The timing script
-adds a false path from `rst_n` because resets are not buffered before
-placement. The analysis has ideal clocks and no wire parasitics, so the
-figures are optimistic compared with a placed and routed block.
+because the ports of a unit are registered on the far side. The analysis has
+ideal clocks and no wire parasitics, so the figures are optimistic compared
+with a placed and routed block.
 
-By default the file lists of every unit are read, with `rtl/fpu/files.f`
-(the RAM and reset wrappers and the FP operators) first. `SYN_FILE_LISTS`
-narrows that down, and `make synth-ops` uses only the FPU list.
+The timing script adds the only timing exception, a false path from `rst_n`,
+because the reset net is not buffered before placement. The reset's recovery
+and removal checks therefore belong to the placed design. Synthesis leaves
+high-fanout nets unbuffered, and one gate driving a few thousand pins then
+dominates every report. The timing script therefore buffers them with the
+gain-based `repair_design -pre_placement` (the flow buffers again after global
+placement) before it reports the worst setup and hold path at the slow (WC)
+and fast (BC) corners. It restructures no logic.
 
-## FP32 operators
-
-Measured with `make synth-ops` (floorplan-level STA, slack in ps, area in
-µm² from the Yosys report).
-
-| Module         | Latency | WC setup | BC setup | WC hold | Area   |
-|----------------|---------|----------|----------|---------|--------|
-| `msv_fp_add`   | 2       | 1343.8   | 2044.6   | 11.1    | 237    |
-| `msv_fp_mul`   | 2       | 1336.2   | 2047.6   | 11.1    | 538    |
-| `msv_fp_cmac`  | 6       | 817.3    | 1790.5   | 11.1    | 2855   |
-| `msv_fp_div`   | 8       | 1116.8   | 2097.6   | 11.1    | 1230   |
-| `msv_fp_recip` | 8       | 1101.1   | 2087.5   | 11.1    | 1229   |
-| `msv_fp_sqrt`  | 8       | 991.9    | 2029.2   | 11.1    | 1100   |
-| `msv_fp_i2f`   | 2       | 2099.8   | 2419.6   | 11.1    | 154    |
-| `msv_fp_f2i16` | 2       | 2158.9   | 2447.5   | 11.1    | 74     |
-
-Every operator meets 3 ns at the slow corner with this analysis. The worst
-path of the complex multiply-add runs from an input port into a multiplier,
-because each operand feeds two multipliers.
+Hold slack from input ports to macro pins is -20 ps at both corners before
+clock tree synthesis, because the macros' hold requirement exceeds the 30 ps
+minimum input delay by that much. That is left to the hold repair after clock
+tree synthesis. `slack.py` fails a run on negative setup slack only.
 
 ## Memories
 
-The RAM wrappers keep arrays of up to 4,096 bits in flops. Larger arrays are
-tiled from one macro size, picked from the depth, and the read data of a
-depth-tiled array is selected by the bank of the last read.
+The RAM wrappers keep arrays of up to `FLOP_MAX_BITS` bits (4,096 by default,
+the flow's own limit) in flops and tile larger ones from one macro size,
+picked from the depth. The read data of a depth-tiled array is selected by the
+bank of the last read. Simulation uses the flop model unless `MSV_RAM_MACROS`
+is defined, and `make fpu-test` checks the tiled macro model against it for
+every macro and for the lane bank shape of the Householder store (17 × 64).
 
 | Wrapper        | Depth      | Macro                 | Word width |
 |----------------|------------|-----------------------|------------|
@@ -56,13 +68,137 @@ depth-tiled array is selected by the bank of the last read.
 | `msv_ram_1r1w` | 33 to 64   | `fakeregfile_64x64`   | 64         |
 | `msv_ram_1r1w` | over 64    | `fakeregfile_128x64`  | 64         |
 
-The register file macros have a write mask, which is tied to all ones. The
-simulation models in `rtl/common/` are our own and follow the pin names of
-the PDK's Liberty files. The flow treats these modules as black boxes in
-favour of the Liberty views.
+The register file macros have a write mask, which is tied to all ones. Their
+read data appears one cycle after the read, like the flop model's, and a read
+of the address being written returns the old word in both, so moving an array
+onto macros changes no schedule. The simulation models in `rtl/common/` are
+our own and follow the pin names of the PDK's Liberty files. The flow treats
+these modules as black boxes in favour of the Liberty views.
 
-A unit made mostly of macros needs a lower utilization than the default 40%,
-or the macro placer finds no room (`make synth UNIT=msv_ram_1p
-CORE_UTILIZATION=5`). At the floorplan the hold slack from input ports to
-macro pins is -20 ps at both corners. That is left to the hold repair after
-clock tree synthesis.
+The Householder working matrix and the lane store of msv_back are many small
+lane banks, each read and written once a cycle by its lane, which is exactly
+the port set of a 1R1W register file. Each bank is below 4,096 bits, so those
+two stores pass `FLOP_MAX_BITS = 0` to put every bank on a macro. The Gram
+writes and the stage's own row writes go to different job banks, so no lane
+bank ever sees two writes in one cycle.
+
+Macros per unit on the default build, counted in the synthesis reports where
+the unit was synthesized:
+
+| Unit | Array | Macros |
+|---|---|---|
+| msv_hh (msv_hh_store) | 2 job banks × 32 lane banks of 17 × 64 | 128 × `fakeregfile_32x46` |
+| msv_reflstore | 4 slots of 1,024 × 64 | 32 × `fakeregfile_128x64` |
+| msv_back (msv_back_store) | 32 lane banks of 32 × 64 | 64 × `fakeregfile_32x46` (from the wrapper rules, not synthesized) |
+| msv_chbuf | 8 granules × 4 parts of 32 × 256 | 32 × `fakeram7_64x256` |
+| msv_xbuf (U export) | 2 banks × 4 lanes of 1,024 × 64 | 64 × `fakeregfile_128x64` |
+| msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 64 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` (from the wrapper rules, not synthesized) |
+| msv_dc_engine (msv_dc_outbank) | 66 × 1,024 | 16 × `fakeregfile_128x64` (from the wrapper rules, not synthesized) |
+
+The lane RAMs of msv_dcvec (three arrays of 1,024 to 2,048 bits per lane, 131
+kbit per engine) are still flops, and so are the four group buffers of
+msv_ubuild (2,048 bits each).
+
+## FP32 operators
+
+Measured with `make synth-ops` at floorplan level with the speed ABC script,
+before the timing script buffered high-fanout nets (an operator has few).
+Slack in ps, area in µm² from the Yosys report.
+
+| Module         | Latency | WC setup | BC setup | WC hold | Area   |
+|----------------|---------|----------|----------|---------|--------|
+| `msv_fp_add`   | 2       | 1343.8   | 2044.6   | 11.1    | 237    |
+| `msv_fp_mul`   | 2       | 1336.2   | 2047.6   | 11.1    | 538    |
+| `msv_fp_cmac`  | 6       | 817.3    | 1790.5   | 11.1    | 2855   |
+| `msv_fp_div`   | 8       | 1116.8   | 2097.6   | 11.1    | 1230   |
+| `msv_fp_recip` | 8       | 1101.1   | 2087.5   | 11.1    | 1229   |
+| `msv_fp_sqrt`  | 8       | 991.9    | 2029.2   | 11.1    | 1100   |
+| `msv_fp_i2f`   | 2       | 2099.8   | 2419.6   | 11.1    | 154    |
+| `msv_fp_f2i16` | 2       | 2158.9   | 2447.5   | 11.1    | 74     |
+
+Every operator meets 3 ns at the slow corner. The worst path of the complex
+multiply-add runs from an input port into a multiplier, because each operand
+feeds two multipliers.
+
+## Units of the default build
+
+Measured with `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, the
+settings of `make synth-units`, one unit at a time. Slack is in ps,
+area in µm² from the Yosys report including macros. WC is the slow corner and
+BC the fast one. The target is positive setup slack at both corners at
+3,000 ps.
+
+| Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|
+| msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2142.5 | 26.7 |
+| msv_cmd | 126,738 | 16,792 | 0 | 662.8 | 12.6 | 1649.1 | 22.1 |
+| msv_dma | 57,623 | 8,197 | 0 | 1336.0 | 41.6 | 2038.5 | 34.7 |
+| msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 |
+| msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
+| msv_hh_store | 82,464 | 19,843 | 128 | 1951.5 | -20.0 | 2317.5 | -20.0 |
+| msv_hh_lane (one of 32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 |
+| msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 |
+| msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
+
+msv_hh_store was synthesized with the speed ABC script (`make synth
+UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
+rest. Every unit in the table meets 3 ns at both corners. The -20 ps hold
+figures are the input-to-macro paths described above.
+
+msv_back_sort is listed on its own because its network has two comparator
+stages per register and was the suspected critical path of msv_back. It meets
+3 ns with 1,559 ps to spare at the slow corner, so the network keeps its
+register placement and `lat_back` is unchanged.
+
+The worst path of msv_cmd runs through the schedule calculator, which
+evaluates the five latency functions in one cycle (`u_admit.u_calc.desc_s1` to
+`lat_s2`). It meets 3 ns with 663 ps to spare at the slow corner on the
+synthesized netlist.
+
+### Not synthesized
+
+msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
+whole, and neither has the flattened design at any build (`make synth-top`).
+The flattened run of msv_gram did not finish in the time available.
+Each of these units has a lane per layer with its own FP operators. One
+Householder lane alone is 72,015 cells and took 1.3 GB and 13 minutes in
+Yosys on a shared machine, so we estimate msv_hh at about 2.3 million cells,
+and the two D&C engines hold 1,344 FP operators between them. We estimate a
+flattened run of such a unit at well over 5 GB and more than an hour, which
+did not fit the shared machine in the time available. Kept hierarchy does not help, because the
+slang front end makes every lane instance its own module and ABC then reads
+the Liberty files once per lane.
+
+The paths of those units are therefore timed only where a part was
+synthesized alone: the Householder lane, the lane store, the reflector store
+and the sort network above, and the FP operators. Two paths seen by reading
+remain unmeasured. msv_hh drives `hh_dc_wr_data` through a 32:1 select of
+its lanes' outputs, which is a registered operator output, five levels of
+2:1 selection and the port, so we expect it to fit with room, and the D&C
+lanes have one-cycle 32-way selects. Neither has been changed.
+
+## Layout
+
+`make pnr` is not written yet. It will run the same flow past the floorplan
+(placement, clock tree, routing and the finishing step) from `config.mk` and
+`constraint.sdc`, with only `UNIT`, `BUILD` and `CORE_UTILIZATION` set on
+the command line, and sign off with the flow's own reports at both corners.
+The blocks are taken as follows.
+
+| Block | Cells, default build | How `make pnr` takes it |
+|---|---|---|
+| FP operators | 2,110 (`msv_fp_add`) to about 25,000 (`msv_fp_cmac`, from its area) | whole, default build |
+| msv_regs, msv_reflstore, msv_xbuf | 4,638 to 10,155 | whole, default build |
+| msv_chbuf, msv_hh_store | 74,907 and 82,464 | whole at K_MAX 8, where rows and rotates are a quarter as wide |
+| msv_dma | 57,623 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
+| msv_cmd | 126,738 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs, msv_cmd_time |
+| msv_gram | not measured | unit by unit: msv_gram_lane whole, the rest of the stage at K_MAX 8 |
+| msv_hh, msv_back, msv_ubuild, msv_dc_engine | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, msv_ubuild_tree, msv_ubuild_pack, msv_dc_seq, msv_dc_outbank, and the lanes through their FP operators, because one lane (msv_hh_lane, 72,015 cells) is already past 40,000 |
+
+The memory-dominated blocks are placed with `CORE_UTILIZATION=5` or so, or the
+macro placer finds no room. Taken unit by unit, the logic of a parent outside
+its submodules (its own selects, sequencing and port registers) is laid out
+only where the parent is small enough at K_MAX 8 to be taken whole, and the
+paths between units are covered by synthesis timing only. The flattened
+design is not laid out, because even at K_MAX 8 every stage holds eight lanes
+of its own FP operators.
