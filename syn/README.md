@@ -139,6 +139,7 @@ BC the fast one. The target is positive setup slack at both corners at
 | msv_hh_lane (one of 32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 |
 | msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 |
 | msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
+| msv_back_lane (one of 32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 |
 
 msv_hh_store was synthesized with the speed ABC script (`make synth
 UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
@@ -170,8 +171,9 @@ slang front end makes every lane instance its own module and ABC then reads
 the Liberty files once per lane.
 
 The paths of those units are therefore timed only where a part was
-synthesized alone: the Householder lane, the lane store, the reflector store
-and the sort network above, and the FP operators. Two paths seen by reading
+synthesized alone: the Householder lane, the Householder store, the
+reflector store, the back lane and the sort network above, and the FP
+operators. Two paths seen by reading
 remain unmeasured. msv_hh drives `hh_dc_wr_data` through a 32:1 select of
 its lanes' outputs, which is a registered operator output, five levels of
 2:1 selection and the port, so we expect it to fit with room, and the D&C
@@ -193,7 +195,7 @@ The blocks are taken as follows.
 | msv_dma | 57,623 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
 | msv_cmd | 126,738 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs, msv_cmd_time |
 | msv_gram | not measured | unit by unit: msv_gram_lane whole, the rest of the stage at K_MAX 8 |
-| msv_hh, msv_back, msv_ubuild, msv_dc_engine | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, msv_ubuild_tree, msv_ubuild_pack, msv_dc_seq, msv_dc_outbank, and the lanes through their FP operators, because one lane (msv_hh_lane, 72,015 cells) is already past 40,000 |
+| msv_hh, msv_back, msv_ubuild, msv_dc_engine | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, msv_ubuild_tree, msv_ubuild_pack, msv_dc_seq, msv_dc_outbank, and the lanes through their FP operators, because one lane (msv_hh_lane 72,015 cells, msv_back_lane 57,569) is already past 40,000 |
 
 The memory-dominated blocks are placed with `CORE_UTILIZATION=5` or so, or the
 macro placer finds no room. Taken unit by unit, the logic of a parent outside
