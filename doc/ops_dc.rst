@@ -115,6 +115,19 @@ maxima are exact, so their order is free. Note that every rz_p is zero
 when rho is zero, so a block with a zero off-diagonal deflates completely,
 even when tol is zero too.
 
+The weight sum that bounds the last root is taken here, from the weights of
+every position before any close pole is rotated:
+
+.. code-block:: text
+
+   w0_p  = mul(rho, mul(z_p, z_p))          p = 0 .. L-1
+   sumw  = SUM(w0_j, j < L)
+
+``SUM`` is defined in merge step 4. Small weights are included. A rotation
+keeps z_i² + z_j² up to rounding, so sumw is an upper bound of the weight
+sum of the live positions that the secular equation sees, and the extra
+terms of the small weights are below tol each.
+
 Merge step 3: close poles
 -------------------------
 
@@ -130,21 +143,34 @@ values that d and z have at that moment:
 
 .. code-block:: text
 
-   tg   = sub(d_j, d_i)
-   zz   = add(mul(z_i, z_i), mul(z_j, z_j))
-   tau  = sqrt(zz)
-   r    = recip(tau)
-   c    = mul(z_j, r)
-   sn   = mul(z_i, r)
-   cc   = mul(c, c)
-   ss   = mul(sn, sn)
-   test = mul(mul(tg, c), sn)
-   close = !is_nan(test) && le(abs(test), tol)
+   tg    = sub(d_j, d_i)
+   zi2   = mul(z_i, z_i)
+   zz    = add(zi2, mul(z_j, z_j))
+   test  = mul(mul(tg, z_i), z_j)
+   bound = mul(tol, zz)
+   close = !is_nan(test) && le(abs(test), bound)
    if close:
-       d_i' = add(mul(d_i, cc), mul(d_j, ss))
-       d_j' = add(mul(d_i, ss), mul(d_j, cc))
+       ss   = div(zi2, zz)
+       dd   = mul(tg, ss)
+       tau  = sqrt(zz)
+       d_i' = add(d_i, dd)
+       d_j' = sub(d_j, dd)
        z_i' = +0,  z_j' = tau,  live_i' = false
-       record rotation (t, i, j, c, sn)
+       record rotation (t, i, j, z_i, z_j, tau)
+
+The test is |tg·c·s| ≤ tol with c = z_j/tau and s = z_i/tau, multiplied
+through by zz so that no square root or reciprocal sits on the tree. The
+new poles are d_i·c² + d_j·s² and d_i·s² + d_j·c², written as a shift of
+the old ones by tg·s². zz is never zero for a live pair, because a live
+weight has |z| above 2^-20 of zmax and zmax is at least 1/sqrt(L). The
+cosine and sine of every recorded rotation are formed once, after the
+tree, from the values recorded with it:
+
+.. code-block:: text
+
+   r  = recip(tau)
+   c  = mul(z_j, r)
+   sn = mul(z_i, r)
 
 The pairs of one step are disjoint, so they run in parallel. The new group
 keeps the lowest live position of the left half (or of the right half when
@@ -161,13 +187,12 @@ the job is the sum over all merged blocks of all levels.
 Merge step 4: secular equation setup
 ------------------------------------
 
-The live positions form the set S. The weights, the upper bound of the last
-root and the neighbours of every live position are
+The live positions form the set S. The weights and the neighbours of every
+live position are
 
 .. code-block:: text
 
    w_j   = mul(rho, mul(z_j, z_j))          j in S
-   sumw  = SUM(w_j, j in S)
    next(p) = lowest live position above p, or none
    prev(p) = highest live position below p, or none
 
@@ -231,10 +256,11 @@ bracket. One iteration is
    else:
        if lt(f, +0): lo = tau   else: hi = tau
        ab   = mul(a, b)
+       ab4  = mul(FOUR, ab)
        Bq   = sub(mul(add(a, b), f), mul(ab, fp))
        Cq   = mul(ab, f)
        cq   = sub(sub(f, mul(a, dpsi)), mul(b, dphi))
-       disc = abs(sub(mul(Bq, Bq), mul(mul(FOUR, cq), Cq)))
+       disc = abs(sub(mul(Bq, Bq), mul(cq, mul(ab4, f))))
        sq   = sqrt(disc)
        interior, le(Bq, +0):  eta = div(sub(Bq, sq), mul(TWO, cq))
        interior, lt(+0, Bq):  eta = div(mul(TWO, Cq), add(Bq, sq))
@@ -368,26 +394,34 @@ positions skipped. At level l (B = 2^l) the phases take
 
    * - Phase
      - Cycles
+     - Unit
    * - sort and z
      - B + 2
+     - msv_dcvec
    * - tolerance and small weights
      - 5
-   * - close-pole tree
-     - 30 l
-   * - weight sum
-     - B + 10
-   * - origin and bracket
-     - B + 30
+     - msv_dcvec
+   * - close-pole tree, with the weight sum beside it
+     - 17 l
+     - both
+   * - weights, origin and bracket
+     - B + 28
+     - msv_dcsec
    * - one iteration (run ``iters`` times)
-     - B + 52
+     - B + 48
+     - msv_dcsec
    * - rank-one vector
      - B + 28
+     - msv_dcvec
    * - eigenvectors
      - 2B + 36
+     - msv_dcvec
    * - undoing the rotations
      - 2B − 2 + 5 l
+     - msv_dcvec
    * - merge multiply
      - B²/4 + 8
+     - msv_dcvec
 
 and the load and the result write add k + 6 and 2k + 4 cycles. The start
 pulse is cycle 0 and ``dc_back_start`` comes in cycle lat_dc, so
@@ -395,20 +429,44 @@ pulse is cycle 0 and ``dc_back_start`` comes in cycle lat_dc, so
 .. code-block:: text
 
    lat_dc(k, iters) = 3k + 10 + SUM over l = 1 .. ceil(log2 k) of
-                      (8·2^l + 117 + 35·l + iters·(2^l + 52) + 2^(2l-2))
+                      (7·2^l + 105 + 22·l + iters·(2^l + 48) + 2^(2l-2))
 
-Several phases overlap the next one or do their work inside another
-phase. We note them here because the listing gives no hint of them:
+A phase starts in the cycle after the previous one ends, but several
+phases start before the previous one has drained, or do their work inside
+another phase. We note them here because the listing gives no hint of
+them:
 
 * The sort computes every rank in B cycles and then moves every pole and
   weight to its position in one cycle. The two maxima of the tolerance are
   taken over the lanes during the rank count, which is allowed because
   their order is free, so the tolerance phase only forms tol and the live
   flags.
-* One close-pole tree step takes 30 cycles. The pole updates of a step land
-  in its last cycle, and the next tree step (or the weight sum) reads them
-  in the cycle after. The deflation count of the level is taken in the
-  first cycle of the weight sum.
+* One close-pole tree step takes 17 cycles (sub-steps 0 to 16). The
+  squares and tg issue in sub-step 0, zz and tg·z_i in 2, the divide, the
+  square root and both sides of the test in 4, tg·ss in 12 and the two new
+  poles in 14. They land in sub-step 16, and the next tree step reads them
+  in the cycle after. Every lane of a pair computes the whole step, and
+  only the two lanes of the pair keep its results.
+* msv_dcsec is idle during the tree, so it forms w0 and sumw there. Its
+  weights issue in cycle 0 of the tree, the sum passes the positions from
+  cycle 5 and sumw is ready in cycle B + 8. The shortest tree (17 cycles at
+  l = 1) is longer than that at every level.
+* The origin phase forms the weights of the live positions in its first 4
+  cycles, beside gap and mid, and starts the evaluation at mid in cycle 4.
+  The deflation count of the level is taken in its first cycle. The
+  cosines and sines of the recorded rotations are formed in msv_dcvec
+  during this phase, which does not use msv_dcvec otherwise.
+* An iteration needs B + 50 cycles from its first difference to the new
+  tau, which is written in its cycle B + 49. The first difference of the
+  next pass, sub(d_j, d_o), does not need tau, and tau is first read two
+  cycles later, so the next iteration (or the rank-one vector after the
+  last one) starts in cycle B + 48. The origin phase ends the same way,
+  with its tau written in cycle B + 29 and the first iteration starting in
+  cycle B + 28.
+* Inside an iteration f and fp are ready in cycle B + 21. Bq, cq and the
+  bisection point follow in B + 25, ab4·f in B + 24, disc in B + 29, the
+  square root in B + 37, the denominator of eta in B + 39, eta in B + 47
+  and tau + eta in B + 49.
 * The square root of the rank-one vector is still in flight when the
   eigenvector phase starts, and its result is taken in the fourth cycle of
   that phase, just before the first division needs it.
@@ -424,16 +482,9 @@ phase. We note them here because the listing gives no hint of them:
 
 None of this changes an operand or an accumulation order of the listing.
 The stage testbench (``make dc-test``) checks the finish of every job
-against lat_dc and prints the cycles of each level. One iteration costs
-B + 52 cycles, against a planning figure of about 50 + B, and the other
-phases of a level add about 8B + 117 + 35l + B²/4 cycles, so the stage
-is still above its planning budget (table below). The phases of one level
-still run one after another. The close-pole tree (30 cycles a step, mostly
-the square root and the reciprocal) and the eigenvector passes are now the
-largest parts, and the merge multiply of one level could still overlap the
-setup of the next.
+against lat_dc and prints the cycles of each level.
 
-.. list-table:: Cycles at iters = 10, measured by ``make dc-test-default``
+.. list-table:: lat_dc at iters = 10 on the default build
    :header-rows: 1
 
    * - k
@@ -442,17 +493,22 @@ setup of the next.
      - Stage (lat_dc)
      - Planning budget
    * - 4
-     - 709, 783
-     - 54, 56
-     - 1,514
+     - 642, 701
+     - 50, 52
+     - 1,365
      - none given
    * - 16
-     - 709, 783, 902, 1,129
-     - 54, 56, 60, 68
-     - 3,581
+     - 642, 701, 803, 1,009
+     - 50, 52, 56, 64
+     - 3,213
      - about 2,850
    * - 32
-     - 709, 783, 902, 1,129, 1,644
-     - 54, 56, 60, 68, 84
-     - 5,273
+     - 642, 701, 803, 1,009, 1,495
+     - 50, 52, 56, 64, 80
+     - 4,756
      - about 4,300
+
+The stage is still above its planning budget. The secular iterations are
+now 2,220 of the 3,213 cycles at k = 16, and their chain (the reciprocal,
+the pass over the poles, the quadratic with its square root and divide) is
+what is left to shorten.
