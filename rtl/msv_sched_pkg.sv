@@ -50,7 +50,7 @@ package msv_sched_pkg;
     for (int unsigned level = 1; level <= 6; level++) begin
       block = 1 << level;
       if (level <= levels) begin
-        cycles += 8 * block + 117 + 35 * level + iters * (block + 52) + ((block * block) >> 2);
+        cycles += 7 * block + 105 + 22 * level + iters * (block + 48) + ((block * block) >> 2);
       end
     end
     return cycles;

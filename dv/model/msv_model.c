@@ -65,7 +65,7 @@ static int lat_dc(int k, int iters) {
   int cycles = 3 * k + 10;
   for (int level = 1; level <= clog2_small(k); level++) {
     int block = 1 << level;
-    cycles += 8 * block + 117 + 35 * level + iters * (block + 52) + block * block / 4;
+    cycles += 7 * block + 105 + 22 * level + iters * (block + 48) + block * block / 4;
   }
   return cycles;
 }

@@ -145,20 +145,20 @@ static void close_pole_tree(merge_t *mg, uint32_t tol) {
         int i = left_high;
         int j = right_low;
         uint32_t tg = msv_fp_sub(mg->d[j], mg->d[i]);
-        uint32_t zz = msv_fp_add(msv_fp_mul(mg->z[i], mg->z[i]), msv_fp_mul(mg->z[j], mg->z[j]));
-        uint32_t tau = msv_fp_sqrt(zz);
-        uint32_t r = msv_fp_recip(tau);
-        uint32_t c = msv_fp_mul(mg->z[j], r);
-        uint32_t sn = msv_fp_mul(mg->z[i], r);
-        uint32_t cc = msv_fp_mul(c, c);
-        uint32_t ss = msv_fp_mul(sn, sn);
-        uint32_t test = msv_fp_mul(msv_fp_mul(tg, c), sn);
+        uint32_t zi2 = msv_fp_mul(mg->z[i], mg->z[i]);
+        uint32_t zz = msv_fp_add(zi2, msv_fp_mul(mg->z[j], mg->z[j]));
+        uint32_t test = msv_fp_mul(msv_fp_mul(tg, mg->z[i]), mg->z[j]);
+        uint32_t bound = msv_fp_mul(tol, zz);
 
-        if (!msv_fp_is_nan(test) && fp_le(msv_fp_abs(test), tol)) {
-          uint32_t d_i = mg->d[i];
-          uint32_t d_j = mg->d[j];
-          mg->d[i] = msv_fp_add(msv_fp_mul(d_i, cc), msv_fp_mul(d_j, ss));
-          mg->d[j] = msv_fp_add(msv_fp_mul(d_i, ss), msv_fp_mul(d_j, cc));
+        if (!msv_fp_is_nan(test) && fp_le(msv_fp_abs(test), bound)) {
+          uint32_t ss = msv_fp_div(zi2, zz);
+          uint32_t dd = msv_fp_mul(tg, ss);
+          uint32_t tau = msv_fp_sqrt(zz);
+          uint32_t r = msv_fp_recip(tau);
+          uint32_t c = msv_fp_mul(mg->z[j], r);
+          uint32_t sn = msv_fp_mul(mg->z[i], r);
+          mg->d[i] = msv_fp_add(mg->d[i], dd);
+          mg->d[j] = msv_fp_sub(mg->d[j], dd);
           mg->z[i] = MSV_FP32_ZERO;
           mg->z[j] = tau;
           mg->live[i] = 0;
@@ -225,6 +225,17 @@ static int merge_block(merge_t *mg, uint32_t *lam, uint32_t q[][MSV_MODEL_K_MAX]
     mg->live[p] = p < length && msv_fp_lt(tol, msv_fp_abs(msv_fp_mul(rho, mg->z[p])));
   }
 
+  // Weight bound of the last root, from every position before the rotations
+  {
+    uint32_t w0[MSV_MODEL_K_MAX];
+    int every[MSV_MODEL_K_MAX];
+    for (int p = 0; p < mg->size; p++) {
+      every[p] = p < length;
+      w0[p] = every[p] ? msv_fp_mul(rho, msv_fp_mul(mg->z[p], mg->z[p])) : MSV_FP32_ZERO;
+    }
+    sumw = parity_sum(w0, every, mg->size);
+  }
+
   // Step 3, close poles
   mg->rotations = 0;
   close_pole_tree(mg, tol);
@@ -238,7 +249,6 @@ static int merge_block(merge_t *mg, uint32_t *lam, uint32_t q[][MSV_MODEL_K_MAX]
       mg->w[p] = msv_fp_mul(rho, msv_fp_mul(mg->z[p], mg->z[p]));
     }
   }
-  sumw = parity_sum(mg->w, mg->live, mg->size);
   for (int p = 0; p < length; p++) {
     next[p] = NONE;
     prev[p] = NONE;
@@ -323,8 +333,8 @@ static int merge_block(merge_t *mg, uint32_t *lam, uint32_t q[][MSV_MODEL_K_MAX]
       bq = msv_fp_sub(msv_fp_mul(msv_fp_add(e.a, e.b), e.f), msv_fp_mul(ab, e.fp));
       cq_big = msv_fp_mul(ab, e.f);
       cq = msv_fp_sub(msv_fp_sub(e.f, msv_fp_mul(e.a, e.dpsi)), msv_fp_mul(e.b, e.dphi));
-      disc = msv_fp_abs(
-          msv_fp_sub(msv_fp_mul(bq, bq), msv_fp_mul(msv_fp_mul(FP_FOUR, cq), cq_big)));
+      disc = msv_fp_abs(msv_fp_sub(msv_fp_mul(bq, bq),
+                                   msv_fp_mul(cq, msv_fp_mul(msv_fp_mul(FP_FOUR, ab), e.f))));
       sq = msv_fp_sqrt(disc);
       if (interior[p]) {
         if (fp_le(bq, MSV_FP32_ZERO)) {

@@ -273,6 +273,8 @@ def divide_and_conquer(k, iters, d_in, e_in):
                 zmax = maxabs(zmax, z[position])
             tol = mul(TOL_C, maxabs(dmax, mul(rho, zmax)))
             live = {position for position in range(length) if lt(tol, abs(mul(rho, z[position])))}
+            w0 = {j: mul(rho, mul(z[j], z[j])) for j in range(length)}
+            sumw = secular_sum(w0, set(range(length)), size)
 
             # Close-pole tree over groups of positions
             rotations = []
@@ -285,18 +287,18 @@ def divide_and_conquer(k, iters, d_in, e_in):
                         continue
                     i, j = left[-1], right[0]
                     tg = sub(d[j], d[i])
-                    zz = add(mul(z[i], z[i]), mul(z[j], z[j]))
-                    tau = sqrt(zz)
-                    r = recip(tau)
-                    c_value = mul(z[j], r)
-                    sn = mul(z[i], r)
-                    cc = mul(c_value, c_value)
-                    ss = mul(sn, sn)
-                    test = mul(mul(tg, c_value), sn)
-                    if not np.isnan(test) and le(abs(test), tol):
-                        d_i, d_j = d[i], d[j]
-                        d[i] = add(mul(d_i, cc), mul(d_j, ss))
-                        d[j] = add(mul(d_i, ss), mul(d_j, cc))
+                    zi2 = mul(z[i], z[i])
+                    zz = add(zi2, mul(z[j], z[j]))
+                    test = mul(mul(tg, z[i]), z[j])
+                    bound = mul(tol, zz)
+                    if not np.isnan(test) and le(abs(test), bound):
+                        dd = mul(tg, div(zi2, zz))
+                        tau = sqrt(zz)
+                        r = recip(tau)
+                        c_value = mul(z[j], r)
+                        sn = mul(z[i], r)
+                        d[i] = add(d[i], dd)
+                        d[j] = sub(d[j], dd)
                         z[i] = ZERO
                         z[j] = tau
                         live.discard(i)
@@ -304,7 +306,6 @@ def divide_and_conquer(k, iters, d_in, e_in):
             ndefl += length - len(live)
 
             w = {j: mul(rho, mul(z[j], z[j])) for j in live}
-            sumw = secular_sum(w, live, size)
             ordered = sorted(live)
             origin = {}
             tau_of = {}
@@ -356,7 +357,7 @@ def divide_and_conquer(k, iters, d_in, e_in):
                     bq = sub(mul(add(a_value, b_value), f), mul(ab, fp))
                     cq_big = mul(ab, f)
                     cq = sub(sub(f, mul(a_value, dpsi)), mul(b_value, dphi))
-                    disc = abs(sub(mul(bq, bq), mul(mul(FOUR, cq), cq_big)))
+                    disc = abs(sub(mul(bq, bq), mul(cq, mul(mul(FOUR, ab), f))))
                     sq = sqrt(disc)
                     if interior:
                         eta = div(sub(bq, sq), mul(TWO, cq)) if le(bq, ZERO) else div(mul(TWO, cq_big), add(bq, sq))
