@@ -145,6 +145,12 @@ static int merge_block(int level, int s, int K, int iters, fp *lam, fp q[][DC_RE
     live[p] = (p < L) ? lt(tol, fabs32(mul(rho, z[p]))) : 0;
   }
 
+  // Weight bound of the last root, before any rotation
+  lsum_t sw;
+  lsum_init(&sw, PZERO);
+  for (int j = 0; j < L; j++) lsum_add(&sw, j, mul(rho, mul(z[j], z[j])));
+  fp sumw = lsum_sum(&sw);
+
   // Close-pole tree
   for (int t = 0; t < level; t++) {
     int g = 1 << (t + 1);
@@ -157,19 +163,18 @@ static int merge_block(int level, int s, int K, int iters, fp *lam, fp q[][DC_RE
         if (p < L && live[p]) j = p;
       if (i < 0 || j < 0) continue;
       fp tg = sub(d[j], d[i]);
-      fp zz = add(mul(z[i], z[i]), mul(z[j], z[j]));
-      fp tau = sqr(zz);
-      fp r = rcp(tau);
-      fp c = mul(z[j], r);
-      fp sn = mul(z[i], r);
-      fp cc = mul(c, c);
-      fp ss = mul(sn, sn);
-      fp test = mul(mul(tg, c), sn);
-      if (!is_nan(test) && le(fabs32(test), tol)) {
-        fp di = add(mul(d[i], cc), mul(d[j], ss));
-        fp dj = add(mul(d[i], ss), mul(d[j], cc));
-        d[i] = di;
-        d[j] = dj;
+      fp zi2 = mul(z[i], z[i]);
+      fp zz = add(zi2, mul(z[j], z[j]));
+      fp test = mul(mul(tg, z[i]), z[j]);
+      fp bound = mul(tol, zz);
+      if (!is_nan(test) && le(fabs32(test), bound)) {
+        fp dd = mul(tg, dvd(zi2, zz));
+        fp tau = sqr(zz);
+        fp r = rcp(tau);
+        fp c = mul(z[j], r);
+        fp sn = mul(z[i], r);
+        d[i] = add(d[i], dd);
+        d[j] = sub(d[j], dd);
         z[i] = PZERO;
         z[j] = tau;
         live[i] = 0;
@@ -185,14 +190,10 @@ static int merge_block(int level, int s, int K, int iters, fp *lam, fp q[][DC_RE
   for (int p = 0; p < L; p++) ndefl += !live[p];
 
   // Secular setup
-  lsum_t sw;
-  lsum_init(&sw, PZERO);
   for (int j = 0; j < B; j++) {
     if (!live[j]) continue;
     w[j] = mul(rho, mul(z[j], z[j]));
-    lsum_add(&sw, j, w[j]);
   }
-  fp sumw = lsum_sum(&sw);
   fp lo[DC_REF_K_MAX], hi[DC_REF_K_MAX];
   for (int p = 0; p < L; p++) {
     if (!live[p]) continue;
@@ -246,7 +247,7 @@ static int merge_block(int level, int s, int K, int iters, fp *lam, fp q[][DC_RE
       fp bq = sub(mul(add(a, b), f), mul(ab, ev.fp_));
       fp cq_ = mul(ab, f);
       fp cq = sub(sub(f, mul(a, ev.dpsi)), mul(b, ev.dphi));
-      fp disc = fabs32(sub(mul(bq, bq), mul(mul(FOUR, cq), cq_)));
+      fp disc = fabs32(sub(mul(bq, bq), mul(cq, mul(mul(FOUR, ab), f))));
       fp sq = sqr(disc);
       fp eta;
       if (rt->interior) {
