@@ -163,3 +163,63 @@ yet.
      - medium
      - The size of every jump is added to SLOT_TIME.
      - Top-level test ``s6_slot_jump``.
+
+Review of the D&C schedule change
+---------------------------------
+
+The shorter D&C schedule (the close-pole step, the weight sum beside the
+tree and the overlapped iterations of Stage 3 operations, section Latency)
+changed the stage's operation order, so its listing was reviewed again
+before the RTL followed it. The reviewer had only the requirements and the
+changed specification and worked the latency formula, the operator timing
+of every overlapped phase, deflation at every level, K from 1 to 32 with
+short and pass-through blocks, iters = 1 and 31, and both engines with one
+shape. The findings below are fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The job total at M=64, K=16, T=16, iters=10 was not given next to
+       lat_dc(16, 10) = 3,213, so the change could not be checked against
+       the 6,000-cycle cap from the specification alone.
+     - high
+     - The Latency section of the D&C listing gives the totals from the
+       schedule table (5,843 and 10,810 cycles).
+     - ``make schedule``, and the top-level test ``latency``.
+   * - D2
+     - K=2, d=(0, 0), e_0=−1: rho is negative, the last root's bracket is
+       inverted (lo = −1, hi = −2), every iteration bisects and λ_1 ends
+       at −0.99951 instead of −1.
+     - medium
+     - The listing requires e_n ≥ 0, which the Householder stage
+       guarantees, and the D&C checker asserts it on every off-diagonal
+       write of the T buffer.
+     - Assertion ``a_offdiag_sign`` in the D&C checker, active in
+       ``make dc-test`` and every top-level test.
+   * - D3
+     - K=16 with iters=31 on one engine, then K=16 with iters=1 on the
+       other 2,500 cycles later: the second job leaves the D&C stage 4,160
+       cycles before the first and would overtake it in msv_back.
+     - medium
+     - The Schedule page states that admission rejects such a job, by the
+       rule that every stage starts no earlier than the previous job's
+       finish there.
+     - The admission rule is in msv_cmd. No test mixes iters = 31 and
+       iters = 1 on one queue yet.
+   * - D4
+     - B=8 with poles (0, 1, 2, 5, 5, 8, 9, 10): the equal pair at
+       positions 3 and 4 pairs only at tree step 2, not in ceil(log2 2) =
+       1 step as the listing claimed.
+     - medium
+     - The sentence now says that a run collapses by the tree step whose
+       groups first contain it, and always within the l steps of the tree.
+       Data and latency were not affected.
+     - ``make model-test`` (listing rendering) and ``make dc-test``
+       equal-pole cases. No test places an unaligned run on purpose.
