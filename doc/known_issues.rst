@@ -16,9 +16,11 @@ Failing tests
    * - Test
      - Reason
    * - ``tb/latency/1``
-     - The schedule gives 6,211 cycles for M=64, K=16, T=16, iters=10 against
-       the cap of 6,000 (see missed targets). The test measures zero spread
-       and fails on the cap.
+     - The schedule now gives 5,843 cycles for M=64, K=16, T=16, iters=10,
+       inside the cap of 6,000, and the D&C engine meets the new lat_dc in
+       its unit test. The top-level test has not been run since, because it
+       needs the default top-level testbench build, so it stays listed until
+       it passes.
    * - ``tb/rings/1``
      - Three lower-priority candidates are rejected with RELEASE_CONFLICT
        although the higher-priority heads would still fit. The releases are
@@ -53,9 +55,9 @@ Missed targets
      - Required
      - Best figure
      - Measured by
-   * - Latency at M=64, K=16, T=16, iters=10
+   * - Latency at M=64, K=16, T=16, iters=10, measured at the top level
      - 6,000 cycles
-     - 6,211 cycles
+     - 5,843 cycles in the schedule table, top-level test not re-run
      - ``make schedule``, top-level test ``latency``
    * - Latency with zero spread over 2,000 random and 200 degenerate channels
      - zero spread
@@ -63,12 +65,14 @@ Missed targets
      - ``make tb-latency`` was not run at the full counts, because the
        full-size simulation runs at about 700 cycles a second
 
-The latency at M=64, K=16 was attacked twice: the U builder was widened to
-whole beats and up to four columns a pass, msv_back writes V four words a
-cycle, and the D&C phases were overlapped (3,946 to 3,581 cycles). The D&C
-stage is still about 730 cycles over its plan at K=16, in the per-level
-phases outside the secular iterations. The cap for M=K=32 (12,000 cycles)
-is met at 11,327.
+The latency at M=64, K=16 was attacked three times: the U builder was
+widened to whole beats and up to four columns a pass, msv_back writes V
+four words a cycle, the D&C phases were overlapped (3,946 to 3,581 cycles),
+and then the D&C close-pole step was cut from 30 to 17 cycles, the weight
+sum moved beside the tree and each secular iteration overlapped with the
+next (3,581 to 3,213 cycles). The D&C stage is still about 360 cycles over
+its plan at K=16, mostly in the 40 secular iterations. The cap for M=K=32
+(12,000 cycles) is met at 10,810.
 
 Not built or not run
 --------------------

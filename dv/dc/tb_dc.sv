@@ -206,7 +206,7 @@ module tb_dc;
       longint total;
       longint iter;
       total = 0;
-      for (int p = 2; p < 12; p++) total += phase_cycles[engine][l][p];
+      for (int p = 2; p <= int'(msv_dc_pkg::PH_MMUL); p++) total += phase_cycles[engine][l][p];
       iter = phase_cycles[engine][l][int'(msv_dc_pkg::PH_ITER)] / jobs[seq].iters;
       $display("  level %0d (L = %0d): %0d cycles, %0d per secular iteration (budget about %0d)",
                l, 1 << l, total, iter, 50 + (1 << l));

@@ -2,16 +2,19 @@
 module msv_dc_chk
   import msv_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     hh_dc_start,
-    input msv_job_t hh_dc_job,
-    input logic     engine_done_0,
-    input logic     engine_done_1,
-    input logic     engine_t_valid_0,
-    input logic     engine_t_valid_1,
-    input logic     back_dc_rd_valid,
-    input logic     dc_back_start
+    input logic      clk,
+    input logic      rst_n,
+    input logic      hh_dc_start,
+    input msv_job_t  hh_dc_job,
+    input logic      hh_dc_wr_valid,
+    input logic      hh_dc_wr_offdiag,
+    input msv_fp32_t hh_dc_wr_data,
+    input logic      engine_done_0,
+    input logic      engine_done_1,
+    input logic      engine_t_valid_0,
+    input logic      engine_t_valid_1,
+    input logic      back_dc_rd_valid,
+    input logic      dc_back_start
 );
 
   // Admission keeps the two finishes apart
@@ -22,6 +25,14 @@ module msv_dc_chk
   a_t_port_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(engine_t_valid_0 && engine_t_valid_1))
   else $error("%m: both engines read T in one cycle");
+
+  // The brackets of the secular solver need rho >= 0
+  a_offdiag_sign :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hh_dc_wr_valid && hh_dc_wr_offdiag |-> !hh_dc_wr_data[31] || fp32_is_zero(
+      hh_dc_wr_data
+  ))
+  else $error("%m: negative off-diagonal %h", hh_dc_wr_data);
 
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -40,6 +51,9 @@ bind msv_dc msv_dc_chk u_dc_chk (
     .rst_n           (rst_n),
     .hh_dc_start     (hh_dc_start),
     .hh_dc_job       (hh_dc_job),
+    .hh_dc_wr_valid  (hh_dc_wr_valid),
+    .hh_dc_wr_offdiag(hh_dc_wr_offdiag),
+    .hh_dc_wr_data   (hh_dc_wr_data),
     .engine_done_0   (engine_done[0]),
     .engine_done_1   (engine_done[1]),
     .engine_t_valid_0(engine_t_valid[0]),

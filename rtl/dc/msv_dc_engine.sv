@@ -63,7 +63,7 @@ module msv_dc_engine
       if (start) begin
         job_q   <= start_job;
         ndefl_q <= '0;
-      end else if ((ctrl.phase == PH_WSUM) && (ctrl.step == '0)) begin
+      end else if ((ctrl.phase == PH_ORIGIN) && (ctrl.step == '0)) begin
         ndefl_q <= ndefl_q + NDEFL_W'(defl_count);
       end
     end

@@ -13,7 +13,6 @@ package msv_dc_pkg;
     PH_SORT,
     PH_TOL,
     PH_DEFL,
-    PH_WSUM,
     PH_ORIGIN,
     PH_ITER,
     PH_ZHAT,

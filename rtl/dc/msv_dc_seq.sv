@@ -3,7 +3,9 @@
 // The sequencer walks one job through the load, the merge levels and the
 // result write on a schedule that depends only on (k, iters). Every phase has
 // a fixed length for the level's block size, and the tree phases count their
-// tree steps in a sub-step and tree field so the lanes never divide.
+// tree steps in a sub-step and tree field so the lanes never divide. The
+// origin and iteration phases end two cycles before their new tau lands,
+// because the next pass reads tau only in its third cycle.
 module msv_dc_seq
   import msv_pkg::*;
   import msv_dc_pkg::*;
@@ -44,7 +46,7 @@ module msv_dc_seq
     case (phase_q)
       PH_DEFL: begin
         tree_up = 1'b1;
-        sub_len = STEP_W'(30);
+        sub_len = STEP_W'(17);
       end
       PH_UNDO: sub_len = (block >> tree_q) + STEP_W'(5);
       default: ;
@@ -60,9 +62,8 @@ module msv_dc_seq
       PH_SORT: phase_end = step_q == block + STEP_W'(1);
       PH_TOL: phase_end = step_q == STEP_W'(4);
       PH_DEFL: phase_end = (tree_q == level_q - LEVEL_W'(1)) && sub_end;
-      PH_WSUM: phase_end = step_q == block + STEP_W'(9);
-      PH_ORIGIN: phase_end = step_q == block + STEP_W'(29);
-      PH_ITER: phase_end = step_q == block + STEP_W'(51);
+      PH_ORIGIN: phase_end = step_q == block + STEP_W'(27);
+      PH_ITER: phase_end = step_q == block + STEP_W'(47);
       PH_ZHAT: phase_end = step_q == block + STEP_W'(27);
       PH_VEC: phase_end = step_q == (block << 1) + STEP_W'(35);
       PH_UNDO: phase_end = (tree_q == '0) && sub_end;
@@ -79,8 +80,7 @@ module msv_dc_seq
       PH_LOAD:   phase_next = (levels_q == '0) ? PH_OUT : PH_SORT;
       PH_SORT:   phase_next = PH_TOL;
       PH_TOL:    phase_next = PH_DEFL;
-      PH_DEFL:   phase_next = PH_WSUM;
-      PH_WSUM:   phase_next = PH_ORIGIN;
+      PH_DEFL:   phase_next = PH_ORIGIN;
       PH_ORIGIN: phase_next = PH_ITER;
       PH_ITER:   phase_next = (iter_q == iters_q - ITERS_W'(1)) ? PH_ZHAT : PH_ITER;
       PH_ZHAT:   phase_next = PH_VEC;

@@ -75,7 +75,8 @@ module msv_dcsec_lane
   msv_fp32_t cq_q;
   msv_fp32_t big_c_q;
   msv_fp32_t bisect_q;
-  msv_fp32_t bq_square_q;
+  msv_fp32_t ab4_q;
+  msv_fp32_t four_c_q;
   msv_fp32_t two_big_c_q;
   msv_fp32_t two_cq_q;
   msv_fp32_t newton_q;
@@ -83,6 +84,10 @@ module msv_dcsec_lane
   logic step_defined;
   logic step_bracketed;
   logic step_inside;
+
+  // New tau, two cycles after the end of the origin phase or an iteration
+  logic [1:0] tau_due_q;
+  logic [1:0] tau_from_origin_q;
 
   // Next and previous live positions
   logic [POS_W-1:0] next_pos;
@@ -179,22 +184,28 @@ module msv_dcsec_lane
     hi_next  = hi_q;
     f_now    = add_res[2];
 
-    // Weights and their sum
-    if (ctrl.phase == PH_WSUM) begin
+    // Weight bound of the last root, over every position before the rotations
+    if (ctrl.phase == PH_DEFL) begin
       if (ctrl.step == STEP_W'(0)) mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
       if (ctrl.step == STEP_W'(2)) mul_op[0] = op_add(rho[lane], mul_res[0]);
       if ((ctrl.step >= STEP_W'(5)) && (ctrl.step < block + STEP_W'(5))) begin
         j = ctrl.step - STEP_W'(5);
-        term = live[bus_index(KIDX_W'(j))] ? weight[bus_index(KIDX_W'(j))] : FP32_ZERO;
+        term = (j < STEP_W'(size)) ? weight[bus_index(KIDX_W'(j))] : FP32_ZERO;
         add_op[0] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[0], term);
       end
       if (ctrl.step == block + STEP_W'(6)) add_op[1] = op_add(psi_even_q, add_res[0]);
     end
 
-    // Interval of the root
+    // Weights and the interval of the root
     if (ctrl.phase == PH_ORIGIN) begin
-      if (ctrl.step == STEP_W'(0)) add_op[0] = op_sub(pole[bus_index(KIDX_W'(next_q))], pole[lane]);
-      if (ctrl.step == STEP_W'(2)) mul_op[0] = op_add(interior_q ? add_res[0] : sumw_q, FP_HALF);
+      if (ctrl.step == STEP_W'(0)) begin
+        add_op[0] = op_sub(pole[bus_index(KIDX_W'(next_pos))], pole[lane]);
+        mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
+      end
+      if (ctrl.step == STEP_W'(2)) begin
+        mul_op[0] = op_add(rho[lane], mul_res[0]);
+        mul_op[1] = op_add(interior_q ? add_res[0] : sumw_q, FP_HALF);
+      end
       if (ctrl.step == block + STEP_W'(25)) begin
         if (fp32_le(FP32_ZERO, add_res[2])) add_op[0] = op_add(FP32_ZERO, mid_q);
         else if (interior_q) add_op[0] = op_add(fp32_neg(mid_q), FP32_ZERO);
@@ -254,6 +265,7 @@ module msv_dcsec_lane
     if (ctrl.phase == PH_ITER) begin
       if (ctrl.step == block + STEP_W'(4)) add_op[0] = op_add(delta_a_q, delta_b_q);
       if (ctrl.step == block + STEP_W'(12)) mul_op[0] = op_add(delta_a_q, delta_b_q);
+      if (ctrl.step == block + STEP_W'(14)) mul_op[1] = op_add(FP_FOUR, mul_res[0]);
       if (ctrl.step == block + STEP_W'(19)) begin
         mul_op[0] = op_add(delta_a_q, add_res[4]);
         mul_op[1] = op_add(delta_b_q, add_res[5]);
@@ -267,7 +279,10 @@ module msv_dcsec_lane
         add_op[1] = op_add(lo_next, hi_next);
         div_op    = op_add(fp32_neg(f_now), add_res[4]);
       end
-      if (ctrl.step == block + STEP_W'(22)) mul_op[0] = op_add(prod_ab_q, f_q);
+      if (ctrl.step == block + STEP_W'(22)) begin
+        mul_op[0] = op_add(prod_ab_q, f_q);
+        mul_op[1] = op_add(ab4_q, f_q);
+      end
       if (ctrl.step == block + STEP_W'(23)) begin
         add_op[1] = op_sub(mul_res[0], mul_res[1]);
         add_op[0] = op_sub(add_res[0], bdphi_q);
@@ -275,25 +290,24 @@ module msv_dcsec_lane
       end
       if (ctrl.step == block + STEP_W'(25)) begin
         mul_op[0] = op_add(add_res[1], add_res[1]);
-        mul_op[1] = op_add(FP_FOUR, add_res[0]);
+        mul_op[1] = op_add(add_res[0], four_c_q);
       end
       if (ctrl.step == block + STEP_W'(26)) begin
         mul_op[0] = op_add(FP_TWO, big_c_q);
         mul_op[1] = op_add(FP_TWO, cq_q);
       end
-      if (ctrl.step == block + STEP_W'(27)) mul_op[0] = op_add(mul_res[1], big_c_q);
-      if (ctrl.step == block + STEP_W'(29)) add_op[0] = op_sub(bq_square_q, mul_res[0]);
-      if (ctrl.step == block + STEP_W'(31)) sqrt_op = op_add(fp32_abs(add_res[0]), FP32_ZERO);
-      if (ctrl.step == block + STEP_W'(39)) begin
+      if (ctrl.step == block + STEP_W'(27)) add_op[0] = op_sub(mul_res[0], mul_res[1]);
+      if (ctrl.step == block + STEP_W'(29)) sqrt_op = op_add(fp32_abs(add_res[0]), FP32_ZERO);
+      if (ctrl.step == block + STEP_W'(37)) begin
         add_op[0] = interior_q ?
         '{valid: 1'b1, sub: fp32_le(bq_q, FP32_ZERO), a: bq_q, b: sqrt_res}
         :
         '{valid: 1'b1, sub: fp32_lt(bq_q, FP32_ZERO), a: bq_q, b: sqrt_res};
       end
-      if (ctrl.step == block + STEP_W'(41)) begin
+      if (ctrl.step == block + STEP_W'(39)) begin
         div_op = num_is_sum_q ? op_add(add_res[0], two_cq_q) : op_add(two_big_c_q, add_res[0]);
       end
-      if (ctrl.step == block + STEP_W'(49)) begin
+      if (ctrl.step == block + STEP_W'(47)) begin
         if (fp32_is_nan(div_res) || fp32_is_zero(div_res) || (div_res[31] == f_q[31])) begin
           add_op[0] = op_add(tau_q, newton_q);
         end else begin
@@ -331,21 +345,24 @@ module msv_dcsec_lane
     recip_d1_q <= recip_res;
     recip_d2_q <= recip_d1_q;
 
-    if (ctrl.phase == PH_WSUM) begin
-      if (ctrl.step == STEP_W'(0)) begin
-        interior_q <= has_next;
-        next_q     <= next_pos;
-        split_q    <= has_next ? offset : (has_prev ? prev_pos : offset);
-        upper_q    <= has_next ? next_pos : offset;
-      end
+    if (ctrl.phase == PH_DEFL) begin
       if (ctrl.step == STEP_W'(4)) weight_q <= mul_res[0];
       if (ctrl.step == block + STEP_W'(5)) psi_even_q <= add_res[0];
       if (ctrl.step == block + STEP_W'(8)) sumw_q <= add_res[1];
     end
 
     if (ctrl.phase == PH_ORIGIN) begin
+      if (ctrl.step == STEP_W'(0)) begin
+        interior_q <= has_next;
+        next_q     <= next_pos;
+        split_q    <= has_next ? offset : (has_prev ? prev_pos : offset);
+        upper_q    <= has_next ? next_pos : offset;
+      end
       if (ctrl.step == STEP_W'(2)) gap_q <= interior_q ? add_res[0] : sumw_q;
-      if (ctrl.step == STEP_W'(4)) mid_q <= mul_res[0];
+      if (ctrl.step == STEP_W'(4)) begin
+        weight_q <= mul_res[0];
+        mid_q    <= mul_res[1];
+      end
       if (ctrl.step == block + STEP_W'(25)) begin
         if (fp32_le(FP32_ZERO, add_res[2])) begin
           org_q <= pole[lane];
@@ -361,7 +378,14 @@ module msv_dcsec_lane
           hi_q  <= gap_q;
         end
       end
-      if (ctrl.step == block + STEP_W'(29)) tau_q <= mul_res[0];
+    end
+
+    if (tau_due_q[1]) begin
+      if (tau_from_origin_q[1]) begin
+        tau_q <= mul_res[0];
+      end else if (active && live[lane] && !f_zero_q) begin
+        tau_q <= step_inside ? add_res[0] : bisect_q;
+      end
     end
 
     if (eval_on) begin
@@ -380,6 +404,7 @@ module msv_dcsec_lane
     if (ctrl.phase == PH_ITER) begin
       if (ctrl.step == block + STEP_W'(6)) sum_ab_q <= add_res[0];
       if (ctrl.step == block + STEP_W'(14)) prod_ab_q <= mul_res[0];
+      if (ctrl.step == block + STEP_W'(16)) ab4_q <= mul_res[1];
       if (ctrl.step == block + STEP_W'(21)) begin
         f_q      <= add_res[2];
         f_zero_q <= fp32_is_zero(add_res[2]);
@@ -389,28 +414,36 @@ module msv_dcsec_lane
           else hi_q <= tau_q;
         end
       end
-      if (ctrl.step == block + STEP_W'(24)) big_c_q <= mul_res[0];
+      if (ctrl.step == block + STEP_W'(24)) begin
+        big_c_q  <= mul_res[0];
+        four_c_q <= mul_res[1];
+      end
       if (ctrl.step == block + STEP_W'(25)) begin
         bq_q     <= add_res[1];
         cq_q     <= add_res[0];
         bisect_q <= mul_res[1];
       end
-      if (ctrl.step == block + STEP_W'(27)) bq_square_q <= mul_res[0];
       if (ctrl.step == block + STEP_W'(28)) begin
         two_big_c_q <= mul_res[0];
         two_cq_q    <= mul_res[1];
       end
       if (ctrl.step == block + STEP_W'(29)) newton_q <= div_res;
-      if (ctrl.step == block + STEP_W'(39)) begin
+      if (ctrl.step == block + STEP_W'(37)) begin
         num_is_sum_q <= interior_q ? fp32_le(bq_q, FP32_ZERO) : fp32_le(FP32_ZERO, bq_q);
       end
-      if ((ctrl.step == block + STEP_W'(51)) && active && live[lane] && !f_zero_q) begin
-        if (step_inside) begin
-          tau_q <= add_res[0];
-        end else begin
-          tau_q <= bisect_q;
-        end
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tau_due_q         <= '0;
+      tau_from_origin_q <= '0;
+    end else begin
+      tau_due_q[0] <= ((ctrl.phase == PH_ORIGIN) && (ctrl.step == block + STEP_W'(27))) ||
+          ((ctrl.phase == PH_ITER) && (ctrl.step == block + STEP_W'(47)));
+      tau_from_origin_q[0] <= ctrl.phase == PH_ORIGIN;
+      tau_due_q[1] <= tau_due_q[0];
+      tau_from_origin_q[1] <= tau_from_origin_q[0];
     end
   end
 

@@ -95,15 +95,16 @@ module msv_dcvec_lane
   logic [POS_W-1:0] pair_i;
   logic [POS_W-1:0] pair_j;
   msv_fp32_t gap_q;
+  msv_fp32_t zi_square_q;
   msv_fp32_t tau_q;
-  msv_fp32_t c_q;
-  msv_fp32_t s_q;
-  msv_fp32_t cc_q;
-  msv_fp32_t ss_q;
-  msv_fp32_t gap_c_q;
   msv_fp32_t test_q;
-  msv_fp32_t di_new_q;
+  msv_fp32_t bound_q;
   logic pair_close;
+
+  // Recorded rotation, its cosine and sine are formed after the tree
+  msv_fp32_t rot_zi_q;
+  msv_fp32_t rot_zj_q;
+  msv_fp32_t rot_tau_q;
 
   // Vectors
   msv_fp32_t prod_even_q;
@@ -314,33 +315,32 @@ module msv_dcvec_lane
               add_op[0] =
                   op_sub(pole[bus_index(KIDX_W'(pair_j))], pole[bus_index(KIDX_W'(pair_i))]);
             end
-            STEP_W'(2): add_op[0] = op_add(mul_res[0], mul_res[1]);
-            STEP_W'(4): sqrt_op = op_add(add_res[0], FP32_ZERO);
-            STEP_W'(12): recip_op = op_add(sqrt_res, FP32_ZERO);
-            STEP_W'(20): begin
-              mul_op[0] = op_add(weight_z[bus_index(KIDX_W'(pair_j_q))], recip_res);
-              mul_op[1] = op_add(weight_z[bus_index(KIDX_W'(pair_i_q))], recip_res);
-            end
-            STEP_W'(22): begin
-              mul_op[0] = op_add(mul_res[0], mul_res[0]);
-              mul_op[1] = op_add(mul_res[1], mul_res[1]);
-            end
-            STEP_W'(23): mul_op[0] = op_add(gap_q, c_q);
-            STEP_W'(24): begin
-              mul_op[0] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[0]);
-              mul_op[1] = op_add(pole[bus_index(KIDX_W'(pair_j_q))], mul_res[1]);
-            end
-            STEP_W'(25): begin
-              mul_op[0] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], ss_q);
-              mul_op[1] = op_add(pole[bus_index(KIDX_W'(pair_j_q))], cc_q);
-            end
-            STEP_W'(26): begin
-              mul_op[0] = op_add(gap_c_q, s_q);
+            STEP_W'(2): begin
               add_op[0] = op_add(mul_res[0], mul_res[1]);
+              mul_op[0] = op_add(add_res[0], weight_z[bus_index(KIDX_W'(pair_i_q))]);
             end
-            STEP_W'(27): add_op[1] = op_add(mul_res[0], mul_res[1]);
+            STEP_W'(4): begin
+              div_op    = op_add(zi_square_q, add_res[0]);
+              sqrt_op   = op_add(add_res[0], FP32_ZERO);
+              mul_op[0] = op_add(mul_res[0], weight_z[bus_index(KIDX_W'(pair_j_q))]);
+              mul_op[1] = op_add(tol_q, add_res[0]);
+            end
+            STEP_W'(12): mul_op[0] = op_add(gap_q, div_res);
+            STEP_W'(14): begin
+              add_op[0] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[0]);
+              add_op[1] = op_sub(pole[bus_index(KIDX_W'(pair_j_q))], mul_res[0]);
+            end
             default: ;
           endcase
+        end
+      end
+
+      // Cosine and sine of the recorded rotation
+      PH_ORIGIN: begin
+        if (ctrl.step == STEP_W'(0)) recip_op = op_add(rot_tau_q, FP32_ZERO);
+        if (ctrl.step == STEP_W'(8)) begin
+          mul_op[0] = op_add(rot_zj_q, recip_res);
+          mul_op[1] = op_add(rot_zi_q, recip_res);
         end
       end
 
@@ -637,7 +637,7 @@ module msv_dcvec_lane
   assign scan_lane  = bus_index(KIDX_W'(ctrl.step - STEP_W'(2)));
 
   // Close-pole test of the pair
-  assign pair_close = !fp32_is_nan(test_q) && fp32_le(fp32_abs(test_q), tol_q);
+  assign pair_close = !fp32_is_nan(test_q) && fp32_le(fp32_abs(test_q), bound_q);
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -665,10 +665,15 @@ module msv_dcvec_lane
           role_left_q  <= role_left;
           role_right_q <= role_right;
         end
-        if ((ctrl.sub == STEP_W'(29)) && role_left_q && pair_close) begin
+        if ((ctrl.sub == STEP_W'(16)) && role_left_q && pair_close) begin
           live_q <= 1'b0;
-          rot_q  <= '{valid: 1'b1, tree: ctrl.tree, partner: pair_j_q, c: c_q, s: s_q};
+          rot_q  <= '{valid: 1'b1, tree: ctrl.tree, partner: pair_j_q, c: FP32_ZERO, s: FP32_ZERO};
         end
+      end
+
+      if ((ctrl.phase == PH_ORIGIN) && (ctrl.step == STEP_W'(10)) && rot_q.valid) begin
+        rot_q.c <= mul_res[0];
+        rot_q.s <= mul_res[1];
       end
 
       // Rotation undo issue
@@ -727,26 +732,23 @@ module msv_dcvec_lane
           pair_i_q <= pair_i;
           pair_j_q <= pair_j;
         end
-        STEP_W'(2):  gap_q <= add_res[0];
+        STEP_W'(2): begin
+          gap_q       <= add_res[0];
+          zi_square_q <= mul_res[0];
+        end
+        STEP_W'(6): begin
+          test_q  <= mul_res[0];
+          bound_q <= mul_res[1];
+        end
         STEP_W'(12): tau_q <= sqrt_res;
-        STEP_W'(22): begin
-          c_q <= mul_res[0];
-          s_q <= mul_res[1];
-        end
-        STEP_W'(24): begin
-          cc_q <= mul_res[0];
-          ss_q <= mul_res[1];
-        end
-        STEP_W'(25): gap_c_q <= mul_res[0];
-        STEP_W'(28): begin
-          test_q   <= mul_res[0];
-          di_new_q <= add_res[0];
-        end
-        STEP_W'(29): begin
+        STEP_W'(16): begin
           if (pair_close) begin
             if (role_left_q) begin
-              pole_q <= di_new_q;
-              z_q    <= FP32_ZERO;
+              pole_q    <= add_res[0];
+              z_q       <= FP32_ZERO;
+              rot_zi_q  <= weight_z[bus_index(KIDX_W'(pair_i_q))];
+              rot_zj_q  <= weight_z[bus_index(KIDX_W'(pair_j_q))];
+              rot_tau_q <= tau_q;
             end
             if (role_right_q) begin
               pole_q <= add_res[1];
@@ -754,7 +756,7 @@ module msv_dcvec_lane
             end
           end
         end
-        default: ;
+        default:     ;
       endcase
     end
 

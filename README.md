@@ -82,10 +82,10 @@ target that measured it. Cycles are 3 ns on the reference flow.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, M=64 K=16 T=16 iters=10 | at most 6,000 cycles | 6,211 cycles (missed) | `make schedule`, top-level test `latency` |
-| Latency, M=K=T=32 iters=10 | at most 12,000 cycles | 11,327 cycles | `make schedule` |
+| Latency, M=64 K=16 T=16 iters=10 | at most 6,000 cycles | 5,843 cycles (schedule table; the top-level test has not been re-run since the D&C change) | `make schedule`, top-level test `latency` |
+| Latency, M=K=T=32 iters=10 | at most 12,000 cycles | 10,810 cycles | `make schedule` |
 | Latency spread over data | zero | zero over every job of the top-level regression | `make test` |
-| Interval bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,791 cycles (largest stage occupancy, D&C halved) | `make schedule` |
+| Interval bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,607 cycles (largest stage occupancy, D&C halved) | `make schedule` |
 | Achievable rate, K=16 M=128, 200 draws | within 1% of float64 | within 0.001% | `make accuracy` |
 | Capacity after reduction, 8 panels M=K=32 T=16 | within 1% of float64 | within 0.001% | `make accuracy` |
 | max \|V^H V − I\| | below 1e-4 | 1.4e-6 (K=16), 1.8e-6 (K=32) | `make accuracy` |
