@@ -37,12 +37,6 @@ Failing tests
        U builder was widened to beat writes, so the abort of an overrunning
        U export is suspected to come too late for the new write timing. It
        must be fixed before a release.
-   * - ``model-dc-probe``
-     - 24 of 120,001 synthetic tridiagonal matrices miss the 1e-4 residual
-       at iters = 10 (worst 1.0e-2), because a root very close to its own
-       pole bisects once per iteration. All are inside the bound at
-       iters = 15, and 2,000 channels with up to 60 dB of column spread stay
-       below 4.8e-6. The D&C listing needs a better start near the pole.
 
 Missed targets
 --------------

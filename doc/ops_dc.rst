@@ -34,8 +34,9 @@ the numerics page: ``add``, ``sub``, ``mul``, ``div``, ``recip`` and
      - ``abs(y)`` if ``lt(abs(x), abs(y))``, otherwise ``abs(x)``
 
 The constants are ``ONE`` (0x3f800000), ``HALF`` (0x3f000000), ``TWO``
-(0x40000000), ``FOUR`` (0x40800000) and ``TOL_C`` (0x35800000, which is
-2^-20).
+(0x40000000), ``FOUR`` (0x40800000), ``TOL_C`` (0x35800000, which is
+2^-20), ``SHRINK`` (0x39800000, which is 2^-12) and ``SLACK`` (0x3f800800,
+which is 1 + 2^-12).
 
 Input and tearing
 -----------------
@@ -125,12 +126,17 @@ every position before any close pole is rotated:
 .. code-block:: text
 
    w0_p  = mul(rho, mul(z_p, z_p))          p = 0 .. L-1
-   sumw  = SUM(w0_j, j < L)
+   sumw  = mul(SUM(w0_j, j < L), SLACK)
 
 ``SUM`` is defined in merge step 4. Small weights are included. A rotation
-keeps z_i² + z_j² up to rounding, so sumw is an upper bound of the weight
-sum of the live positions that the secular equation sees, and the extra
-terms of the small weights are below tol each.
+keeps z_i² + z_j² in exact arithmetic, so the sum bounds the weight sum of
+the live positions that the secular equation sees. In FP32 a rotated
+weight rho·tau² can come out a few ulps above the weights it replaced, and
+when a whole merge collapses into one live position its root lies exactly
+at d + w. A bound that falls short by one ulp leaves that root outside the
+bracket, and every iteration then bisects towards the bound, so we scale
+the sum up by ``SLACK`` = 1 + 2^-12, far above the rounding of any chain
+of rotations.
 
 Merge step 3: close poles
 -------------------------
@@ -276,8 +282,12 @@ bracket. One iteration is
        if is_nan(eta) or is_zero(eta) or sign(eta) == sign(f):
            eta = div(neg(f), fp)
        tn = add(tau, eta)
+       sh = mul(tau, SHRINK)
+       crossed = !is_nan(tn) and (is_zero(tn) or sign(tn) != sign(tau))
        if !is_nan(tn) and !is_zero(tn) and le(lo, tn) and le(tn, hi):
            tau' = tn
+       else if crossed and !is_zero(sh) and le(lo, sh) and le(sh, hi):
+           tau' = sh
        else:
            tau' = mul(add(lo, hi), HALF)
 
@@ -285,6 +295,14 @@ The bracket is closed because a step that rounds onto a bound that an
 earlier iteration set is a converged root, and bisecting it would throw
 the root away. The one point that must never be taken is tau = 0, the
 origin pole itself.
+
+The shrink is there for a root that lies much closer to its origin pole
+than tau does. Its distance from the pole is then below one ulp of tau, so
+tau + eta cancels to zero or lands beyond the pole even when eta is
+accurate, and bisection would only halve tau once an iteration. We scale
+tau by 2^-12 instead, so a root 10^-12 of the gap above its pole, started
+at a quarter of the gap, is within a factor 2^15 of tau after two
+iterations, and the rational step resolves it from there.
 
 The root after the last iteration is λ_p = add(d_o, tau). A deflated
 position keeps its pole, λ_p = d_p, and its lane idles through the
@@ -456,7 +474,7 @@ them:
   only the two lanes of the pair keep its results.
 * msv_dcsec is idle during the tree, so it forms w0 and sumw there. Its
   weights issue in cycle 0 of the tree, the sum passes the positions from
-  cycle 5 and sumw is ready in cycle B + 8. The shortest tree (17 cycles at
+  cycle 5 and sumw is ready in cycle B + 10. The shortest tree (17 cycles at
   l = 1) is longer than that at every level.
 * The origin phase forms the weights of the live positions in its first 4
   cycles, beside gap and mid, and starts the evaluation at mid in cycle 4.

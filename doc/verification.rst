@@ -124,8 +124,8 @@ Checks of the model
 
 ``make model-test`` runs the first four checks below.
 ``make model-test-dc-bounds`` and ``make accuracy`` are separate targets,
-and ``make model-test-dc-probe`` is kept out of the regression because it
-fails on the known issue below. Each prints its figures and a final
+and ``make model-test-dc-probe`` is a separate regression entry because it
+runs for several minutes. Each prints its figures and a final
 ``N passed, M failed`` line, and exits non-zero on any failure.
 
 .. list-table::
@@ -236,26 +236,14 @@ random, zero and saturated channels.
 Known issues
 ------------
 
-``make model-test-dc-probe`` fails 24 of its 120,001 T matrices at
-iters = 10, with a worst ‖T Q_D − Q_D Λ‖_F / ‖T‖_F of 1.0e-2, while Q_D
-stays orthonormal to 1e-6. Every failing matrix is within the bound at
-iters = 15. The cause is a root that lies very close to its own pole
-because its weight is tiny against the gap to the next pole. The
-iteration starts at the middle of the interval, and the step
-``tn = add(tau, eta)`` then rounds to zero or to just below the bracket,
-so it is rejected and the lane bisects, halving tau once an iteration.
-The first step is accepted only when one ulp of tau has come down to about
-the size of the root, which can take more than ten iterations. In the
-directed K = 14 case a level 3 root 2.6e-5 above its pole, with a weight
-of 5e-5 and a gap of 5e6, bisects 11 times before its first accepted step.
-
-The model gives the same bits as the NumPy rendering of the listing on all
-24 matrices, so this is a property of the listing. The 2,000 graded
-channels of the same target stay below 5e-6 (‖BV − VΛ‖_F / ‖B‖_F), so T
-matrices of this kind seem to be rare from real channels, but nothing in
-the listing bounds them. We expect that starting the iteration nearer the
-pole, or taking the step from the origin rather than from tau, would avoid
-the bisections, but neither has been tried.
+``make model-test-dc-probe`` used to fail 24 of its 120,001 T matrices at
+iters = 10 (worst ‖T Q_D − Q_D Λ‖_F / ‖T‖_F of 1.0e-2), on roots that lie
+very close to their own pole. The step ``tn = add(tau, eta)`` rounded to
+zero or past the pole there, and the lane bisected once an iteration. The
+listing now scales tau by 2^-12 in that case (Stage 3 operations, merge
+step 5), and the probe passes with a worst residual of 3.6e-5. The
+margin to 1e-4 is still only a factor of three on the random family, so
+the probe stays in the regression.
 
 Top-level testbench
 -------------------

@@ -10,6 +10,8 @@
 #define TWO 0x40000000u
 #define FOUR 0x40800000u
 #define TOL_C 0x35800000u
+#define SHRINK 0x39800000u
+#define SLACK 0x3f800800u
 #define PZERO 0x00000000u
 
 typedef uint32_t fp;
@@ -149,7 +151,7 @@ static int merge_block(int level, int s, int K, int iters, fp *lam, fp q[][DC_RE
   lsum_t sw;
   lsum_init(&sw, PZERO);
   for (int j = 0; j < L; j++) lsum_add(&sw, j, mul(rho, mul(z[j], z[j])));
-  fp sumw = lsum_sum(&sw);
+  fp sumw = mul(lsum_sum(&sw), SLACK);
 
   // Close-pole tree
   for (int t = 0; t < level; t++) {
@@ -263,8 +265,12 @@ static int merge_block(int level, int s, int K, int iters, fp *lam, fp q[][DC_RE
       }
       if (is_nan(eta) || is_zero(eta) || ((eta >> 31) == (f >> 31))) eta = dvd(neg(f), ev.fp_);
       fp tn = add(rt->tau, eta);
+      fp sh = mul(rt->tau, SHRINK);
+      int crossed = !is_nan(tn) && (is_zero(tn) || ((tn >> 31) != (rt->tau >> 31)));
       if (!is_nan(tn) && !is_zero(tn) && le(lo[p], tn) && le(tn, hi[p]))
         rt->tau = tn;
+      else if (crossed && !is_zero(sh) && le(lo[p], sh) && le(sh, hi[p]))
+        rt->tau = sh;
       else
         rt->tau = mul(add(lo[p], hi[p]), HALF);
     }

@@ -233,7 +233,7 @@ static int merge_block(merge_t *mg, uint32_t *lam, uint32_t q[][MSV_MODEL_K_MAX]
       every[p] = p < length;
       w0[p] = every[p] ? msv_fp_mul(rho, msv_fp_mul(mg->z[p], mg->z[p])) : MSV_FP32_ZERO;
     }
-    sumw = parity_sum(w0, every, mg->size);
+    sumw = msv_fp_mul(parity_sum(w0, every, mg->size), FP_SLACK);
   }
 
   // Step 3, close poles
@@ -320,6 +320,8 @@ static int merge_block(merge_t *mg, uint32_t *lam, uint32_t q[][MSV_MODEL_K_MAX]
       uint32_t sq;
       uint32_t eta;
       uint32_t tn;
+      uint32_t shrunk;
+      int crossed;
 
       if (msv_fp_is_zero(e.f)) {
         continue;
@@ -353,8 +355,13 @@ static int merge_block(merge_t *mg, uint32_t *lam, uint32_t q[][MSV_MODEL_K_MAX]
         eta = msv_fp_div(msv_fp_neg(e.f), e.fp);
       }
       tn = msv_fp_add(tau, eta);
+      shrunk = msv_fp_mul(tau, FP_SHRINK);
+      crossed = !msv_fp_is_nan(tn) && (msv_fp_is_zero(tn) || fp_sign(tn) != fp_sign(tau));
       if (!msv_fp_is_nan(tn) && !msv_fp_is_zero(tn) && fp_le(lo[p], tn) && fp_le(tn, hi[p])) {
         mg->tau[p] = tn;
+      } else if (crossed && !msv_fp_is_zero(shrunk) && fp_le(lo[p], shrunk) &&
+                 fp_le(shrunk, hi[p])) {
+        mg->tau[p] = shrunk;
       } else {
         mg->tau[p] = msv_fp_mul(msv_fp_add(lo[p], hi[p]), FP_HALF);
       }

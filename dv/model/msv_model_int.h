@@ -8,6 +8,8 @@
 #define FP_HALF 0x3f000000u
 #define FP_TWO 0x40000000u
 #define FP_FOUR 0x40800000u
+#define FP_SHRINK 0x39800000u
+#define FP_SLACK 0x3f800800u
 #define FP_NEG_INF 0xff800000u
 
 static inline msv_cfp_t complex_of(uint32_t re, uint32_t im) {

@@ -64,8 +64,7 @@ model-test-listing: $(MODEL_LIB)
 model-test-dc-bounds: $(MODEL_LIB)
 	$(MODEL_PYTHON) $(MODEL_DIR)/tests/test_model.py --group dc-bounds $(MODEL_LIB)
 
-# Fails at iters = 10 on roots very close to their pole (doc/verification.rst, "Known issues"),
-# so it stays out of model-test
+# Runs for minutes, so it stays out of model-test
 model-test-dc-probe: $(MODEL_LIB)
 	$(MODEL_PYTHON) $(MODEL_DIR)/tests/test_dc_probe.py $(MODEL_LIB)
 

@@ -54,6 +54,8 @@ package msv_dc_pkg;
   localparam msv_fp32_t FP_TWO = 32'h4000_0000;
   localparam msv_fp32_t FP_FOUR = 32'h4080_0000;
   localparam msv_fp32_t FP_TOL_C = 32'h3580_0000;
+  localparam msv_fp32_t FP_SHRINK = 32'h3980_0000;
+  localparam msv_fp32_t FP_SLACK = 32'h3f80_0800;
 
   localparam dc_op_t OP_NONE = '0;
 

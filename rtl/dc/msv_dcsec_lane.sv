@@ -80,6 +80,12 @@ module msv_dcsec_lane
   msv_fp32_t two_big_c_q;
   msv_fp32_t two_cq_q;
   msv_fp32_t newton_q;
+  msv_fp32_t shrunk_q;
+  logic shrunk_inside_q;
+  logic step_sign_flip;
+  logic step_crossed;
+  logic shrunk_bracketed;
+  logic shrunk_inside;
   logic num_is_sum_q;
   logic step_defined;
   logic step_bracketed;
@@ -194,6 +200,7 @@ module msv_dcsec_lane
         add_op[0] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[0], term);
       end
       if (ctrl.step == block + STEP_W'(6)) add_op[1] = op_add(psi_even_q, add_res[0]);
+      if (ctrl.step == block + STEP_W'(8)) mul_op[0] = op_add(add_res[1], FP_SLACK);
     end
 
     // Weights and the interval of the root
@@ -296,7 +303,10 @@ module msv_dcsec_lane
         mul_op[0] = op_add(FP_TWO, big_c_q);
         mul_op[1] = op_add(FP_TWO, cq_q);
       end
-      if (ctrl.step == block + STEP_W'(27)) add_op[0] = op_sub(mul_res[0], mul_res[1]);
+      if (ctrl.step == block + STEP_W'(27)) begin
+        add_op[0] = op_sub(mul_res[0], mul_res[1]);
+        mul_op[0] = op_add(tau_q, FP_SHRINK);
+      end
       if (ctrl.step == block + STEP_W'(29)) sqrt_op = op_add(fp32_abs(add_res[0]), FP32_ZERO);
       if (ctrl.step == block + STEP_W'(37)) begin
         add_op[0] = interior_q ?
@@ -340,6 +350,12 @@ module msv_dcsec_lane
   assign step_bracketed = fp32_le(lo_q, add_res[0]) && fp32_le(add_res[0], hi_q);
   assign step_inside = step_defined && step_bracketed;
 
+  // A step that lands on or beyond the origin pole shrinks tau toward it
+  assign step_sign_flip = add_res[0][31] != tau_q[31];
+  assign step_crossed = !fp32_is_nan(add_res[0]) && (!step_defined || step_sign_flip);
+  assign shrunk_bracketed = fp32_le(lo_q, mul_res[0]) && fp32_le(mul_res[0], hi_q);
+  assign shrunk_inside = !fp32_is_zero(mul_res[0]) && shrunk_bracketed;
+
   // Datapath registers, committed only on the lane's own schedule
   always_ff @(posedge clk) begin
     recip_d1_q <= recip_res;
@@ -348,7 +364,7 @@ module msv_dcsec_lane
     if (ctrl.phase == PH_DEFL) begin
       if (ctrl.step == STEP_W'(4)) weight_q <= mul_res[0];
       if (ctrl.step == block + STEP_W'(5)) psi_even_q <= add_res[0];
-      if (ctrl.step == block + STEP_W'(8)) sumw_q <= add_res[1];
+      if (ctrl.step == block + STEP_W'(10)) sumw_q <= mul_res[0];
     end
 
     if (ctrl.phase == PH_ORIGIN) begin
@@ -384,7 +400,9 @@ module msv_dcsec_lane
       if (tau_from_origin_q[1]) begin
         tau_q <= mul_res[0];
       end else if (active && live[lane] && !f_zero_q) begin
-        tau_q <= step_inside ? add_res[0] : bisect_q;
+        if (step_inside) tau_q <= add_res[0];
+        else if (step_crossed && shrunk_inside_q) tau_q <= shrunk_q;
+        else tau_q <= bisect_q;
       end
     end
 
@@ -427,7 +445,11 @@ module msv_dcsec_lane
         two_big_c_q <= mul_res[0];
         two_cq_q    <= mul_res[1];
       end
-      if (ctrl.step == block + STEP_W'(29)) newton_q <= div_res;
+      if (ctrl.step == block + STEP_W'(29)) begin
+        newton_q <= div_res;
+        shrunk_q <= mul_res[0];
+        shrunk_inside_q <= shrunk_inside;
+      end
       if (ctrl.step == block + STEP_W'(37)) begin
         num_is_sum_q <= interior_q ? fp32_le(bq_q, FP32_ZERO) : fp32_le(FP32_ZERO, bq_q);
       end

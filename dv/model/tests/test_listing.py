@@ -28,6 +28,8 @@ HALF = F(0.5)
 TWO = F(2.0)
 FOUR = F(4.0)
 TOL_C = F(2.0 ** -20)
+SHRINK = F(2.0 ** -12)
+SLACK = F(1.0 + 2.0 ** -12)
 
 # Graded K = 14 T in which a level-3 root lies 2.6e-5 above its pole (weight 5e-5,
 # gap 5e6), so the lane bisects from the midpoint before its first accepted step
@@ -274,7 +276,7 @@ def divide_and_conquer(k, iters, d_in, e_in):
             tol = mul(TOL_C, maxabs(dmax, mul(rho, zmax)))
             live = {position for position in range(length) if lt(tol, abs(mul(rho, z[position])))}
             w0 = {j: mul(rho, mul(z[j], z[j])) for j in range(length)}
-            sumw = secular_sum(w0, set(range(length)), size)
+            sumw = mul(secular_sum(w0, set(range(length)), size), SLACK)
 
             # Close-pole tree over groups of positions
             rotations = []
@@ -366,8 +368,12 @@ def divide_and_conquer(k, iters, d_in, e_in):
                     if np.isnan(eta) or is_zero(eta) or np.signbit(eta) == np.signbit(f):
                         eta = div(neg(f), fp)
                     tn = add(tau, eta)
+                    shrunk = mul(tau, SHRINK)
+                    crossed = not np.isnan(tn) and (is_zero(tn) or np.signbit(tn) != np.signbit(tau))
                     if not np.isnan(tn) and not is_zero(tn) and le(lo, tn) and le(tn, hi):
                         tau = tn
+                    elif crossed and not is_zero(shrunk) and le(lo, shrunk) and le(shrunk, hi):
+                        tau = shrunk
                     else:
                         tau = mul(add(lo, hi), HALF)
                 origin[p] = o

@@ -88,7 +88,7 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | Interval bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,607 cycles (largest stage occupancy, D&C halved) | `make schedule` |
 | Achievable rate, K=16 M=128, 200 draws | within 1% of float64 | within 0.001% | `make accuracy` |
 | Capacity after reduction, 8 panels M=K=32 T=16 | within 1% of float64 | within 0.001% | `make accuracy` |
-| max \|V^H V − I\| | below 1e-4 | 1.4e-6 (K=16), 1.8e-6 (K=32) | `make accuracy` |
+| max \|V^H V − I\| | below 1e-4 | 1.5e-6 (K=16), 2.2e-6 (K=32) | `make accuracy` |
 | \|BV − VΛ\|_F / \|B\|_F | below 1e-4 | 5.7e-7 (K=16), 9.6e-7 (K=32) | `make accuracy` |
 | Householder step of length i | about 90 + i cycles | 84 + i cycles | `make hh-test` |
 | Secular iteration at merge size L | about 50 + L cycles | L + 52 cycles | `make dc-test-default` |
