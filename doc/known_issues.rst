@@ -107,8 +107,8 @@ Not built or not run
   seen at the ports.
 * Channel-read and export-write bus errors report ring 0 in BUSERR_INFO,
   because those requests do not carry the ring.
-* ``msv_cmd_jobs.sv`` (661 lines) and ``msv_dcvec_lane.sv`` (815
-  lines) are past the house split size of about 600 lines of logic.
+* ``msv_cmd_jobs.sv`` (661 lines) is past the house split size of about
+  600 lines of logic.
 * CI takes well over its ten-minute aim: the top-level testbench alone
   needs a 10 to 20 minute build of 830 MB of generated C++.
 

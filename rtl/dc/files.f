@@ -2,6 +2,8 @@ rtl/dc/msv_dc_pkg.sv
 rtl/dc/msv_dc_geom.sv
 rtl/dc/msv_dc_ops.sv
 rtl/dc/msv_dc_seq.sv
+rtl/dc/msv_dcvec_select.sv
+rtl/dc/msv_dcvec_ram.sv
 rtl/dc/msv_dcvec_lane.sv
 rtl/dc/msv_dcvec.sv
 rtl/dc/msv_dcsec_lane.sv

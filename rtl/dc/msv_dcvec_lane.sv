@@ -43,7 +43,6 @@ module msv_dcvec_lane
 
   localparam int unsigned ADDERS = 4;
   localparam int unsigned MULTIPLIERS = 2;
-  localparam int unsigned Q_ADDR_W = KIDX_W + 1;
   localparam int unsigned MM_TAG_STAGES = 5;
   localparam int unsigned UNDO_STAGES = 6;
 
@@ -138,25 +137,14 @@ module msv_dcvec_lane
   logic [POS_W-1:0] mm_done_row_q[3];
 
   // RAM ports
-  logic q_wr_en;
-  logic [Q_ADDR_W-1:0] q_wr_addr;
-  msv_fp32_t q_wr_data;
-  logic q_rd_en;
-  logic [Q_ADDR_W-1:0] q_rd_addr;
   msv_fp32_t q_rd;
-  logic u_wr_en;
-  logic [KIDX_W-1:0] u_wr_addr;
-  msv_fp32_t u_wr_data;
   logic u_rd_en;
-  logic [KIDX_W-1:0] u_rd_addr_a;
-  logic [KIDX_W-1:0] u_rd_addr_b;
   msv_fp32_t u_rd_a;
   msv_fp32_t u_rd_b;
 
   // Sort
   logic sort_before;
   logic perm_hit;
-  logic perm_found;
   msv_fp32_t perm_pole;
   msv_fp32_t perm_z;
   logic [KIDX_W-1:0] scan_lane;
@@ -200,73 +188,39 @@ module msv_dcvec_lane
     return KIDX_W'(base) | j;
   endfunction
 
-  // Tree pair of this position at the current tree step
-  always_comb begin
-    logic [K_W-1:0] group;
-    logic [K_W-1:0] group_base;
-    logic [K_W-1:0] half_start;
-    logic has_i;
-    logic has_j;
-    group      = K_W'(2) << ctrl.tree;
-    group_base = K_W'(offset) & ~(group - K_W'(1));
-    half_start = group_base + (group >> 1);
-    has_i      = 1'b0;
-    has_j      = 1'b0;
-    pair_i     = '0;
-    pair_j     = '0;
-    for (int position = 0; position < K_MAX; position++) begin
-      if ((K_W'(position) >= group_base) && (K_W'(position) < half_start) &&
-          (K_W'(position) < size) && live[KIDX_W'(base) | KIDX_W'(position)]) begin
-        has_i  = 1'b1;
-        pair_i = POS_W'(position);
-      end
-    end
-    for (int position = K_MAX - 1; position >= 0; position--) begin
-      if ((K_W'(position) >= half_start) && (K_W'(position) < group_base + group) &&
-          (K_W'(position) < size) && live[KIDX_W'(base) | KIDX_W'(position)]) begin
-        has_j  = 1'b1;
-        pair_j = POS_W'(position);
-      end
-    end
-    role_left  = live_q && has_i && has_j && (pair_i == offset);
-    role_right = live_q && has_i && has_j && (pair_j == offset);
-  end
-
-  // Rotation of the current undo group
-  //
-  // A group of tree step t holds at most one rotation of that step, at the left
-  // position of its pair, so an OR over the group's left half picks it out. A
-  // rotation holds both multipliers and writes U for two cycles, so the groups
-  // issue every other sub-step.
-  always_comb begin
-    logic [K_W-1:0] group_base;
-    logic [K_W-1:0] half_start;
-    group_base = K_W'(ctrl.sub >> 1) << (ctrl.tree + LEVEL_W'(1));
-    half_start = group_base + (K_W'(1) << ctrl.tree);
-    undo_slot  = !ctrl.sub[0] && (ctrl.sub < (block >> ctrl.tree));
-    undo_hit   = 1'b0;
-    undo_pos   = '0;
-    undo_rot   = '0;
-    for (int position = 0; position < K_MAX; position++) begin
-      if ((K_W'(position) >= group_base) && (K_W'(position) < half_start) &&
-          rotation[KIDX_W'(base) | KIDX_W'(position)].valid &&
-          (rotation[KIDX_W'(base) | KIDX_W'(position)].tree == ctrl.tree)) begin
-        undo_hit = 1'b1;
-        undo_pos = undo_pos | POS_W'(position);
-        undo_rot = undo_rot | rotation[KIDX_W'(base)|KIDX_W'(position)];
-      end
-    end
-  end
-
-  // Merge multiply row and child column, for row r of the left child and row
-  // H + r of the right child at once
-  always_comb begin
-    mm_issue = (ctrl.phase == PH_MMUL) && (ctrl.step < (block * block) >> 2);
-    mm_row = POS_W'(ctrl.step >> (ctrl.level - LEVEL_W'(1)));
-    mm_col = POS_W'(ctrl.step & ((block >> 1) - STEP_W'(1)));
-    mm_right_col = half + K_W'(mm_col) < size;
-    mm_right_row = half + K_W'(mm_row) < size;
-  end
+  msv_dcvec_select u_select (
+      .ctrl        (ctrl),
+      .lane        (lane),
+      .base        (base),
+      .offset      (offset),
+      .size        (size),
+      .half        (half),
+      .active      (active),
+      .live_q      (live_q),
+      .lam_q       (lam_q),
+      .live        (live),
+      .rotation    (rotation),
+      .rank        (rank),
+      .lam         (lam),
+      .z_source    (z_source),
+      .pair_i      (pair_i),
+      .pair_j      (pair_j),
+      .role_left   (role_left),
+      .role_right  (role_right),
+      .undo_slot   (undo_slot),
+      .undo_hit    (undo_hit),
+      .undo_pos    (undo_pos),
+      .undo_rot    (undo_rot),
+      .mm_issue    (mm_issue),
+      .mm_row      (mm_row),
+      .mm_col      (mm_col),
+      .mm_right_col(mm_right_col),
+      .mm_right_row(mm_right_row),
+      .sort_before (sort_before),
+      .perm_hit    (perm_hit),
+      .perm_pole   (perm_pole),
+      .perm_z      (perm_z)
+  );
 
   // The step numbers chain the operator latencies (2 for add and multiply, 8
   // for divide, reciprocal and square root), so every result is consumed in
@@ -456,183 +410,46 @@ module msv_dcvec_lane
       .sqrt_result (sqrt_res)
   );
 
-  // Q RAM ports
-  always_comb begin
-    q_wr_en   = 1'b0;
-    q_wr_addr = '0;
-    q_wr_data = FP32_ZERO;
-    q_rd_en   = 1'b0;
-    q_rd_addr = '0;
-    case (ctrl.phase)
-      PH_LOAD: begin
-        if (ctrl.step < STEP_W'(ctrl.k)) begin
-          q_wr_en   = 1'b1;
-          q_wr_addr = {1'b0, KIDX_W'(ctrl.step)};
-          q_wr_data = (ctrl.step == STEP_W'(lane)) ? FP32_ONE : FP32_ZERO;
-        end
-      end
-      PH_SORT: begin
-        if (ctrl.step == STEP_W'(0) && active) begin
-          q_rd_en = 1'b1;
-          q_rd_addr = {
-            q_bank_q, KIDX_W'(base + half - K_W'(1)) + ((K_W'(offset) < half) ? '0 : KIDX_W'(1))
-          };
-        end
-      end
-      PH_MMUL: begin
-        if (mm_issue && merged) begin
-          q_rd_en = 1'b1;
-          q_rd_addr = {
-            q_bank_q, KIDX_W'(base) + ((K_W'(offset) < half) ? '0 : KIDX_W'(half)) + KIDX_W'(mm_row)
-          };
-        end
-        if (mm_row_done_q[1] && active) begin
-          q_wr_en   = 1'b1;
-          q_wr_addr = {!q_bank_q, KIDX_W'(base) + KIDX_W'(mm_done_row_q[1])};
-          q_wr_data = add_res[1];
-        end
-        if (mm_right_done_q[2] && active) begin
-          q_wr_en   = 1'b1;
-          q_wr_addr = {!q_bank_q, KIDX_W'(base) + KIDX_W'(half) + KIDX_W'(mm_done_row_q[2])};
-          q_wr_data = mm_right_sum_q;
-        end
-      end
-      PH_OUT: begin
-        if ((ctrl.step >= STEP_W'(ctrl.k)) && (ctrl.step < (STEP_W'(ctrl.k) << 1))) begin
-          q_rd_en   = 1'b1;
-          q_rd_addr = {q_bank_q, KIDX_W'(ctrl.step - STEP_W'(ctrl.k))};
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  msv_ram_1r1w #(
-      .WIDTH(32),
-      .DEPTH(2 * K_MAX)
-  ) u_q_ram (
-      .clk    (clk),
-      .wr_en  (q_wr_en),
-      .wr_addr(q_wr_addr),
-      .wr_data(q_wr_data),
-      .rd_en  (q_rd_en),
-      .rd_addr(q_rd_addr),
-      .rd_data(q_rd)
+  msv_dcvec_ram u_ram (
+      .clk          (clk),
+      .ctrl         (ctrl),
+      .lane         (lane),
+      .base         (base),
+      .offset       (offset),
+      .size         (size),
+      .half         (half),
+      .merged       (merged),
+      .active       (active),
+      .live_q       (live_q),
+      .q_bank_q     (q_bank_q),
+      .live         (live),
+      .rank         (rank),
+      .mm_issue     (mm_issue),
+      .mm_row       (mm_row),
+      .mm_col       (mm_col),
+      .mm_left_done (mm_row_done_q[1]),
+      .mm_right_done(mm_right_done_q[2]),
+      .mm_left_row  (mm_done_row_q[1]),
+      .mm_right_row (mm_done_row_q[2]),
+      .mm_left_sum  (add_res[1]),
+      .mm_right_sum (mm_right_sum_q),
+      .vec_quotient (div_res),
+      .vec_scaled   (mul_res[0]),
+      .undo_slot    (undo_slot),
+      .undo_hit     (undo_hit),
+      .undo_pos     (undo_pos),
+      .undo_partner (undo_rot.partner),
+      .undo_i_valid (undo_valid_q[4]),
+      .undo_j_valid (undo_valid_q[5]),
+      .undo_i       (undo_i_q[4]),
+      .undo_j       (undo_j_q[5]),
+      .undo_i_sum   (add_res[0]),
+      .undo_j_sum   (add_res[1]),
+      .q_rd         (q_rd),
+      .u_rd_en      (u_rd_en),
+      .u_rd_a       (u_rd_a),
+      .u_rd_b       (u_rd_b)
   );
-
-  // U RAM ports, two copies for the two reads of a rotation
-  always_comb begin
-    logic [STEP_W-1:0] jw;
-    u_wr_en     = 1'b0;
-    u_wr_addr   = '0;
-    u_wr_data   = FP32_ZERO;
-    u_rd_en     = 1'b0;
-    u_rd_addr_a = '0;
-    u_rd_addr_b = '0;
-    jw          = '0;
-    case (ctrl.phase)
-      PH_VEC: begin
-        if ((ctrl.step >= STEP_W'(12)) && (ctrl.step < block + STEP_W'(12)) && active) begin
-          jw        = ctrl.step - STEP_W'(12);
-          u_wr_en   = jw < STEP_W'(size);
-          u_wr_addr = KIDX_W'(jw);
-          if (live_q) u_wr_data = live[bus_index(KIDX_W'(jw))] ? div_res : FP32_ZERO;
-          else u_wr_data = (jw == STEP_W'(offset)) ? FP32_ONE : FP32_ZERO;
-        end
-        if ((ctrl.step >= block + STEP_W'(33)) && (ctrl.step < (block << 1) + STEP_W'(33))) begin
-          u_rd_en     = active && live_q;
-          u_rd_addr_a = KIDX_W'(ctrl.step - block - STEP_W'(33));
-        end
-        if ((ctrl.step >= block + STEP_W'(36)) && (ctrl.step < (block << 1) + STEP_W'(36)) &&
-            active && live_q) begin
-          jw        = ctrl.step - block - STEP_W'(36);
-          u_wr_en   = jw < STEP_W'(size);
-          u_wr_addr = KIDX_W'(jw);
-          u_wr_data = mul_res[0];
-        end
-      end
-      PH_UNDO: begin
-        if (undo_slot && undo_hit && active) begin
-          u_rd_en     = 1'b1;
-          u_rd_addr_a = KIDX_W'(undo_pos);
-          u_rd_addr_b = KIDX_W'(undo_rot.partner);
-        end
-        if (undo_valid_q[4]) begin
-          u_wr_en   = 1'b1;
-          u_wr_addr = KIDX_W'(undo_i_q[4]);
-          u_wr_data = add_res[0];
-        end
-        if (undo_valid_q[5]) begin
-          u_wr_en   = 1'b1;
-          u_wr_addr = KIDX_W'(undo_j_q[5]);
-          u_wr_data = add_res[1];
-        end
-      end
-      PH_MMUL: begin
-        if (mm_issue && active) begin
-          u_rd_en     = 1'b1;
-          u_rd_addr_a = KIDX_W'(rank[KIDX_W'(base)+KIDX_W'(mm_col)]);
-          u_rd_addr_b = KIDX_W'(rank[KIDX_W'(base)+KIDX_W'(half)+KIDX_W'(mm_col)]);
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  msv_ram_1r1w #(
-      .WIDTH(32),
-      .DEPTH(K_MAX)
-  ) u_u_ram_a (
-      .clk    (clk),
-      .wr_en  (u_wr_en),
-      .wr_addr(u_wr_addr),
-      .wr_data(u_wr_data),
-      .rd_en  (u_rd_en),
-      .rd_addr(u_rd_addr_a),
-      .rd_data(u_rd_a)
-  );
-
-  msv_ram_1r1w #(
-      .WIDTH(32),
-      .DEPTH(K_MAX)
-  ) u_u_ram_b (
-      .clk    (clk),
-      .wr_en  (u_wr_en),
-      .wr_addr(u_wr_addr),
-      .wr_data(u_wr_data),
-      .rd_en  (u_rd_en),
-      .rd_addr(u_rd_addr_b),
-      .rd_data(u_rd_b)
-  );
-
-  // Rank count and permutation of the sort, the rank count also for the result order
-  always_comb begin
-    logic [KIDX_W-1:0] sort_base;
-    logic [STEP_W-1:0] sort_len;
-    logic [POS_W-1:0] me;
-    msv_fp32_t other;
-    sort_base = (ctrl.phase == PH_OUT) ? '0 : KIDX_W'(base);
-    sort_len = (ctrl.phase == PH_OUT) ? STEP_W'(ctrl.k) : STEP_W'(size);
-    me = (ctrl.phase == PH_OUT) ? POS_W'(lane) : offset;
-    other = lam[sort_base|KIDX_W'(ctrl.step)];
-    sort_before = (ctrl.step < sort_len) &&
-        (fp32_lt(other, lam_q) || ((ctrl.step < STEP_W'(me)) && !fp32_lt(lam_q, other)));
-  end
-
-  // Source lane of this position, ranks are distinct so at most one matches
-  always_comb begin
-    perm_found = 1'b0;
-    perm_pole  = FP32_ZERO;
-    perm_z     = FP32_ZERO;
-    for (int source = 0; source < K_MAX; source++) begin
-      if ((K_W'(source) < size) && (rank[KIDX_W'(base)|KIDX_W'(source)] == offset)) begin
-        perm_found = 1'b1;
-        perm_pole  = perm_pole | lam[KIDX_W'(base)|KIDX_W'(source)];
-        perm_z     = perm_z | z_source[KIDX_W'(base)|KIDX_W'(source)];
-      end
-    end
-    perm_hit = (ctrl.phase == PH_SORT) && (ctrl.step == block) && active && perm_found;
-  end
 
   assign scan_lane  = bus_index(KIDX_W'(ctrl.step - STEP_W'(2)));
 
