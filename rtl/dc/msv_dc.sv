@@ -37,38 +37,35 @@ module msv_dc
   logic          [KIDX_W-1:0] engine_t_index [ENGINES];
   msv_fp32_row_t              engine_rd_data [ENGINES];
 
-  logic                       t_rd_valid;
-  logic                       t_rd_bank;
-  logic          [KIDX_W-1:0] t_rd_index;
-  msv_fp32_t                  tbuf_diag;
-  msv_fp32_t                  tbuf_offdiag;
+  msv_fp32_t                  tbuf_diag      [ENGINES];
+  msv_fp32_t                  tbuf_offdiag   [ENGINES];
 
   logic                       rd_engine_q;
   logic                       rd_valid_q;
   msv_fp32_row_t              rd_data_q;
 
-  // T read port, used by one engine at a time
-  assign t_rd_valid = engine_t_valid[0] || engine_t_valid[1];
-  assign t_rd_bank  = engine_t_valid[1] ? engine_t_bank[1] : engine_t_bank[0];
-  assign t_rd_index = engine_t_valid[1] ? engine_t_index[1] : engine_t_index[0];
-
-  msv_dc_tbuf u_tbuf (
-      .clk             (clk),
-      .hh_dc_wr_valid  (hh_dc_wr_valid),
-      .hh_dc_wr_bank   (hh_dc_wr_bank),
-      .hh_dc_wr_offdiag(hh_dc_wr_offdiag),
-      .hh_dc_wr_index  (hh_dc_wr_index),
-      .hh_dc_wr_data   (hh_dc_wr_data),
-      .engine_rd_valid (t_rd_valid),
-      .engine_rd_bank  (t_rd_bank),
-      .engine_rd_index (t_rd_index),
-      .tbuf_diag       (tbuf_diag),
-      .tbuf_offdiag    (tbuf_offdiag)
-  );
-
-  // Engines
+  // Engines, each with its own copy of T
+  //
+  // A job's T bank and its engine are both the low bit of its sequence number,
+  // so engine e only ever reads bank e. Each engine gets the writes of its own
+  // bank and a read port of its own, because the next job can start loading on
+  // the other engine while a long job is still loading.
   for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
     assign engine_start[engine] = hh_dc_start && (job_engine(hh_dc_job) == 1'(engine));
+
+    msv_dc_tbuf u_tbuf (
+        .clk             (clk),
+        .hh_dc_wr_valid  (hh_dc_wr_valid && (hh_dc_wr_bank == 1'(engine))),
+        .hh_dc_wr_bank   (hh_dc_wr_bank),
+        .hh_dc_wr_offdiag(hh_dc_wr_offdiag),
+        .hh_dc_wr_index  (hh_dc_wr_index),
+        .hh_dc_wr_data   (hh_dc_wr_data),
+        .engine_rd_valid (engine_t_valid[engine]),
+        .engine_rd_bank  (engine_t_bank[engine]),
+        .engine_rd_index (engine_t_index[engine]),
+        .tbuf_diag       (tbuf_diag[engine]),
+        .tbuf_offdiag    (tbuf_offdiag[engine])
+    );
 
     msv_dc_engine u_engine (
         .clk           (clk),
@@ -78,8 +75,8 @@ module msv_dc
         .t_rd_valid    (engine_t_valid[engine]),
         .t_rd_bank     (engine_t_bank[engine]),
         .t_rd_index    (engine_t_index[engine]),
-        .t_diag        (tbuf_diag),
-        .t_offdiag     (tbuf_offdiag),
+        .t_diag        (tbuf_diag[engine]),
+        .t_offdiag     (tbuf_offdiag[engine]),
         .back_rd_valid (back_dc_rd_valid && (back_dc_rd_engine == 1'(engine))),
         .back_rd_bank  (back_dc_rd_bank),
         .back_rd_lambda(back_dc_rd_lambda),
