@@ -82,7 +82,11 @@ Not built or not run
   its lanes.
 * Area is large and unmeasured at the top level. Each D&C lane has its own
   set of 21 FP operators in msv_dcsec and msv_dcvec (1,344 over both
-  engines), and the Householder lane banks are flops.
+  engines), and the Householder lane banks are flops. The two units are
+  busy together only in the close-pole tree and the origin phase, so one
+  shared operator set per lane would do, but the sharing is not built.
+  The D&C lane RAMs (Q and two U copies, 4 kbit a lane) are still flop
+  arrays.
 * Coverage (90% of lines and branches) is not measured, and formal proofs
   are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
   K_MAX = 4 (depths 20, 16 and 14), and after the bus-error port change its

@@ -188,6 +188,9 @@ module msv_dcvec_lane
     return KIDX_W'(base) | j;
   endfunction
 
+  logic unused_undo;
+  assign unused_undo = ^{undo_rot.valid, undo_rot.tree};
+
   msv_dcvec_select u_select (
       .ctrl        (ctrl),
       .lane        (lane),

@@ -59,9 +59,8 @@ module msv_dcvec_ram
 
   assign block = STEP_W'(1) << ctrl.level;
 
-  function automatic logic [KIDX_W-1:0] bus_index(input logic [KIDX_W-1:0] j);
-    return KIDX_W'(base) | j;
-  endfunction
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.last};
 
   // Q RAM ports
   always_comb begin
@@ -143,7 +142,7 @@ module msv_dcvec_ram
           jw        = ctrl.step - STEP_W'(12);
           u_wr_en   = jw < STEP_W'(size);
           u_wr_addr = KIDX_W'(jw);
-          if (live_q) u_wr_data = live[bus_index(KIDX_W'(jw))] ? vec_quotient : FP32_ZERO;
+          if (live_q) u_wr_data = live[KIDX_W'(base)|KIDX_W'(jw)] ? vec_quotient : FP32_ZERO;
           else u_wr_data = (jw == STEP_W'(offset)) ? FP32_ONE : FP32_ZERO;
         end
         if ((ctrl.step >= block + STEP_W'(33)) && (ctrl.step < (block << 1) + STEP_W'(33))) begin

@@ -42,6 +42,9 @@ module msv_dcvec_select
 
   assign block = STEP_W'(1) << ctrl.level;
 
+  logic unused_inputs;
+  assign unused_inputs = ^{ctrl.last, base};
+
   // Tree pair of this position at the current tree step
   always_comb begin
     logic [K_W-1:0] group;
