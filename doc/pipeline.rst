@@ -66,7 +66,9 @@ which is what lets the buffers go without any lock or handshake.
      - msv_hh
    * - Tridiagonal T
      - ``hh_dc_wr_*``, one diagonal or off-diagonal entry a cycle
-     - internal, copied into the engine at its start
+     - internal, copied into the engine at its start. Each engine keeps
+       its own copy of its own bank (the engine and the bank are both the
+       low bit of the sequence number), so the two engines can load at once
      - msv_dc
    * - Reflector store
      - ``hh_refl_wr_*``, one complex word a cycle
