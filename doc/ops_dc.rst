@@ -509,7 +509,7 @@ None of this changes an operand or an accumulation order of the listing.
 The stage testbench (``make dc-test``) checks the finish of every job
 against lat_dc and prints the cycles of each level.
 
-.. list-table:: lat_dc at iters = 10 on the default build, level cycles of k = 4 and 8 measured by ``make dc-test-k8``
+.. list-table:: lat_dc at iters = 10, level cycles of k = 4 and 8 measured by ``make dc-test-k8`` and of k = 16 by the same testbench built with K_MAX = 16
    :header-rows: 1
 
    * - k
