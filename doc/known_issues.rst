@@ -15,20 +15,20 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tb/latency/1``
+   * - ``tb/default/latency/1``
      - The schedule now gives 5,843 cycles for M=64, K=16, T=16, iters=10,
        inside the cap of 6,000, and the D&C engine meets the new lat_dc in
        its unit test. The top-level test has not been run since, because it
        needs the default top-level testbench build, so it stays listed until
        it passes.
-   * - ``tb/rings/1``
+   * - ``tb/default/rings/1``
      - Three lower-priority candidates are rejected with RELEASE_CONFLICT
        although the higher-priority heads would still fit. The releases are
        296, 2,641 and 3,609 cycles apart, so several constraints of the
        what-if check sit exactly on their limits, and a one-cycle error in
        the check is suspected. The same four jobs spaced further apart are
        admitted (msv_cmd unit test ``what-if rings``).
-   * - ``tb/slow_writes/1``
+   * - ``tb/default/slow_writes/1``
      - Data corruption under slow memory. With write responses slower than
        the drain bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) has
        120 of its 512 U words written with data that is not its own and 216
@@ -37,6 +37,29 @@ Failing tests
        U builder was widened to beat writes, so the abort of an overrunning
        U export is suspected to come too late for the new write timing. It
        must be fixed before a release.
+   * - ``tb/k8/overrun_gram/1``, ``tb/k8/overrun_sigma_v/1``,
+       ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``
+     - Data corruption under slow memory, for every export kind. When an
+       export overruns its bank while the producer of the job two places
+       later starts writing that bank, the older export still writes words
+       of the newer job (job 2 holds job 4's words: 36 of 128 FP32 U words,
+       32 int16 samples, 16 V words, 4 Gram words). The specification
+       allows missing words with WRITE_OVERRUN only. It must be fixed before
+       a release.
+   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``
+     - Records carry WRITE_OVERRUN although every export word was written
+       and is exact, when only AWREADY or only the write responses are
+       slow. The tests require WRITE_OVERRUN exactly when words are
+       missing. The specification does not yet say whether an export that
+       waits only for address acceptance or for responses past its
+       reservation counts as overrun. In ``stall_b`` a job whose only
+       export wrote no beat also posts a wb_time although no response
+       arrived, which the specification does not define.
+   * - ``tb/k8/bus_error_rings/1``, ``tb/k8/error_same_cycle/1``
+     - BUSERR_INFO reports ring 0 for channel read and export write errors
+       of jobs on rings 1 to 3. The tests expect the job's own ring. Source,
+       response and BUSERR_ADDR are right, and every job gets its own
+       outcome or flag.
 
 Missed targets
 --------------
