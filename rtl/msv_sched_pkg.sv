@@ -69,7 +69,7 @@ package msv_sched_pkg;
       default: sort_cycles = 8;
     endcase
     sorted = 2 + sort_cycles;
-    first = (k + 6 > sorted) ? k + 6 : sorted;
+    first  = (k + 6 > sorted) ? k + 6 : sorted;
     period = 17 + 2 * clog2_small(k);
     if (t > period) period = t;
     if (k + 1 > period) period = k + 1;
@@ -80,7 +80,7 @@ package msv_sched_pkg;
 
   // Stage 5, msv_ubuild
   function automatic int unsigned lat_ub(input int unsigned m, input int unsigned k,
-                                          input int unsigned t);
+                                         input int unsigned t);
     int unsigned rows;
     int unsigned group_log2;
     int unsigned passes;
@@ -89,12 +89,13 @@ package msv_sched_pkg;
     group_log2 = (k > K_MAX / 2) ? 0 : (k > K_MAX / 4) ? 1 : 2;
     passes = (t + (1 << group_log2) - 1) >> group_log2;
     last_groups = t - ((passes - 1) << group_log2);
-    return passes * rows + last_groups * (rows >> 2) + CHBUF_RD_LAT + LAT_I2F + LAT_CMAC
-        + $clog2(K_MAX) * LAT_ADD + LAT_MUL + LAT_F2I + 4;
+    return passes * rows + last_groups * (rows >> 2) + CHBUF_RD_LAT + LAT_I2F + LAT_CMAC + $clog2(
+        K_MAX
+    ) * LAT_ADD + LAT_MUL + LAT_F2I + 4;
   endfunction
 
   function automatic int unsigned lat_total(input int unsigned m, input int unsigned k,
-                                             input int unsigned t, input int unsigned iters);
+                                            input int unsigned t, input int unsigned iters);
     return lat_gram(m, k) + lat_hh(k) + lat_dc(k, iters) + lat_back(k, t) + lat_ub(m, k, t);
   endfunction
 
