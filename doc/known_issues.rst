@@ -16,9 +16,11 @@ Failing tests
    * - Test
      - Reason
    * - ``tb/default/latency/1``
-     - The schedule gives 6,211 cycles for M=64, K=16, T=16, iters=10 against
-       the cap of 6,000 (see missed targets). The test measures zero spread
-       and fails on the cap.
+     - The schedule now gives 5,843 cycles for M=64, K=16, T=16, iters=10,
+       inside the cap of 6,000, and the D&C engine meets the new lat_dc in
+       its unit test. The top-level test has not been run since, because it
+       needs the default top-level testbench build, so it stays listed until
+       it passes.
    * - ``tb/default/rings/1``
      - Three lower-priority candidates are rejected with RELEASE_CONFLICT
        although the higher-priority heads would still fit. The releases are
@@ -65,12 +67,6 @@ Failing tests
        of jobs on rings 1 to 3. Prefetch and export requests now carry the
        job's ring and msv_dma reports it. The tests stay on this list until
        they pass again.
-   * - ``model-dc-probe``
-     - 24 of 120,001 synthetic tridiagonal matrices miss the 1e-4 residual
-       at iters = 10 (worst 1.0e-2), because a root very close to its own
-       pole bisects once per iteration. All are inside the bound at
-       iters = 15, and 2,000 channels with up to 60 dB of column spread stay
-       below 4.8e-6. The D&C listing needs a better start near the pole.
 
 Missed targets
 --------------
@@ -83,9 +79,9 @@ Missed targets
      - Required
      - Best figure
      - Measured by
-   * - Latency at M=64, K=16, T=16, iters=10
+   * - Latency at M=64, K=16, T=16, iters=10, measured at the top level
      - 6,000 cycles
-     - 6,211 cycles
+     - 5,843 cycles in the schedule table, top-level test not re-run
      - ``make schedule``, top-level test ``latency``
    * - Latency with zero spread over 2,000 random and 200 degenerate channels
      - zero spread
@@ -93,12 +89,14 @@ Missed targets
      - ``make tb-latency`` was not run at the full counts, because the
        full-size simulation runs at about 700 cycles a second
 
-The latency at M=64, K=16 was attacked twice: the U builder was widened to
-whole beats and up to four columns a pass, msv_back writes V four words a
-cycle, and the D&C phases were overlapped (3,946 to 3,581 cycles). The D&C
-stage is still about 730 cycles over its plan at K=16, in the per-level
-phases outside the secular iterations. The cap for M=K=32 (12,000 cycles)
-is met at 11,327.
+The latency at M=64, K=16 was attacked three times: the U builder was
+widened to whole beats and up to four columns a pass, msv_back writes V
+four words a cycle, the D&C phases were overlapped (3,946 to 3,581 cycles),
+and then the D&C close-pole step was cut from 30 to 17 cycles, the weight
+sum moved beside the tree and each secular iteration overlapped with the
+next (3,581 to 3,213 cycles). The D&C stage is still about 360 cycles over
+its plan at K=16, mostly in the 40 secular iterations. The cap for M=K=32
+(12,000 cycles) is met at 10,810.
 
 Not built or not run
 --------------------
@@ -117,7 +115,10 @@ Not built or not run
   of its lanes' outputs.
 * Area is large and unmeasured at the top level. Each D&C lane has its own
   set of 21 FP operators in msv_dcsec and msv_dcvec (1,344 over both
-  engines), and the lane RAMs of msv_dcvec (131 kbit per engine) are flops.
+  engines). The two units are busy together only in the close-pole tree
+  and the origin phase, so one shared operator set per lane would do, but
+  the sharing is not built. The lane RAMs of msv_dcvec (131 kbit per
+  engine) are flops.
 * Coverage (90% of lines and branches) is not measured, and formal proofs
   are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
   K_MAX = 4 (depths 20, 16 and 14), and after the bus-error port change its
@@ -142,8 +143,8 @@ Not built or not run
   seen at the ports.
 * Channel-read and export-write bus errors report ring 0 in BUSERR_INFO,
   because those requests do not carry the ring.
-* ``msv_cmd_jobs.sv`` (661 lines) and ``msv_dcvec_lane.sv`` (815
-  lines) are past the house split size of about 600 lines of logic.
+* ``msv_cmd_jobs.sv`` (661 lines) is past the house split size of about
+  600 lines of logic.
 * CI takes well over its ten-minute aim: the top-level testbench alone
   needs a 10 to 20 minute build of 830 MB of generated C++.
 
