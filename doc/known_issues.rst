@@ -89,9 +89,10 @@ Not built or not run
   are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
   K_MAX = 4 (depths 20, 16 and 14), and after the bus-error port change its
   harnesses were updated but the proofs were not re-run.
-* ``make elab`` flattens only the K_MAX = 8 and 16 builds. The default
-  build is checked module by module (12 GB), and the M_MAX = 32 and 64
-  builds are not elaborated by Yosys, only linted.
+* ``make elab`` flattens only the K_MAX = 8 and 16 builds. The three
+  K_MAX = 32 builds (default, M_MAX = 32 and 64) are checked module by
+  module, so a loop that crosses units and exists only at K_MAX = 32
+  would not be found.
 * The top-level testbench runs only the default build. The int16 U format
   is built and checked against the model in the unit test, but no
   top-level test asks for it.
@@ -111,8 +112,9 @@ Not built or not run
   because those requests do not carry the ring.
 * ``msv_cmd_jobs.sv`` (661 lines) and ``msv_dcvec_lane.sv`` (815
   lines) are past the house split size of about 600 lines of logic.
-* CI takes well over its ten-minute aim: the top-level testbench alone
-  needs a 10 to 20 minute build of 830 MB of generated C++.
+* The time of a whole CI run after the build changes is not measured
+  yet. Elaboration of the three K_MAX = 32 builds runs one at a time and
+  is the step furthest from the half-hour aim.
 
 Mutants
 -------

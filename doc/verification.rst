@@ -323,13 +323,27 @@ export bursts got an error response, and rank and ndefl from the model.
 A job that did not run must have zero times, rank and ndefl, and must
 not have written any export byte.
 
-The generated C++ of the full design is large, so it is compiled with low
-optimization and with Verilator already exited, to bound the memory of the
-build. A clean ``make tb-build`` took about 20 minutes with four compile
-jobs (``TB_CXX_JOBS``), and ``make tb-test`` then ran in about three
-minutes on eight cores. ``+SLACK=<n>`` moves every release that a test
-places at the earliest admissible cycle n cycles later, which helps to
-bound an unexpected rejection.
+There is one testbench binary per shipped build, in
+``build/tb/<build>/obj``. The design is verilated on its own into a
+library (``--lib-create``), and only the testbench is verilated with
+``--timing``, around the library's wrapper module. Inside the library every
+replicated lane module (``msv_gram_lane``, ``msv_hh_lane``,
+``msv_dcsec_lane``, ``msv_dcvec_lane`` and ``msv_back_lane``) is a
+hierarchical block, listed in ``dv/tb/msv_tb_hier.vlt``. Their lane index
+is a port, so the 64 Gram lanes or the 64 secular-solver lanes of the two
+D&C engines are generated and compiled once. Verilator refuses
+hierarchical blocks when classes with timing controls are verilated in the
+same run, which is why the design is a library of its own. The testbench
+never reaches into the design's hierarchy, so nothing is lost by the
+split. The library also carries the bound checker modules
+(``rtl/*/msv_*_chk.sv``), so their assertions run in every top-level
+test. The one exception is the checker of ``msv_dcvec_lane``, which binds
+to bit selects of the lane's internal arrays. Verilator 5.052 rejects
+that inside a hierarchical block, so it runs in the D&C unit test only.
+
+``+SLACK=<n>`` moves every release that a test places at the earliest
+admissible cycle n cycles later, which helps to bound an unexpected
+rejection.
 
 The testbench is built with ``--x-assign unique --x-initial unique``, and
 every run uses ``+verilator+rand+reset+2`` with the test's seed. The cycle
@@ -342,15 +356,159 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
 
    * - Target
      - What it does
-   * - ``make tb-build``
-     - Builds ``build/tb/obj/msv_tb_top`` on the default build
-   * - ``make tb-run TEST=<name> SEED=<n>``
-     - Runs one test, log in ``build/tb/logs``
-   * - ``make tb-test``
-     - Runs ``dv/tb/regression.list`` in parallel and lists the cover
-       points of the test plan that no test hit
+   * - ``make tb-build BUILD=<build>``
+     - Builds ``build/tb/<build>/obj/msv_tb_top``. ``BUILD`` is one of
+       default (the default), k8, k16, m32 and m64
+   * - ``make tb-run BUILD=<build> TEST=<name> SEED=<n> PLUSARGS=<args>``
+     - Runs one test, log in ``build/tb/<build>/logs``
+   * - ``make tb-test BUILD=<build>``
+     - Runs every line of ``dv/tb/regression.list`` for one build, both
+       tiers, and lists the cover points of the test plan that no test hit
+   * - ``make tb-regress``
+     - Runs every line of ``dv/tb/regression.list``, all builds and both
+       tiers
    * - ``make tb-latency``
      - The latency test at the requirements' counts, 2,000 random and 200
        degenerate channels for each of the two shapes
    * - ``make tb-lint``
      - Verible lint of the testbench sources
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages it uses, checks that every tool
+is on the path, and then runs four make targets in turn, printing the time
+of each. Every one of them must pass, and a check that cannot run fails
+its target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Command
+     - What runs
+   * - lint
+     - ``make -j5 lint``
+     - Verilator ``-Wall`` and slang on the five shipped builds, and
+       ``verible-verilog-format --verify`` on every file under ``rtl/``
+       (a failure names the file)
+   * - elab
+     - ``make -j2 elab``
+     - Yosys on the five shipped builds, flattened for K_MAX 8 and 16
+   * - test
+     - ``make test``
+     - The unit tests of ``dv/regress.list`` and every ``ci`` line of
+       ``dv/tb/regression.list``
+   * - mutants
+     - ``make mutants``
+     - Every row of ``dv/mutants/mutants.tsv`` against its catching test
+
+The top-level regression list has one run a line, ``<tier> <build>
+<test> <seed> [+plusargs]``. The ``ci`` tier is what CI runs, and the
+``full`` tier holds runs that are too long for it, each with its reason in
+a comment. ``make tb-regress`` runs both tiers on every build. A run is
+named ``tb/<build>/<test>/<seed>``, followed by its plusargs when it has
+any, and that name is what ``dv/known_failures.txt`` lists.
+
+``dv/regress.py`` first builds what the tests share (``model-lib``). It
+then starts the unit tests, eight at a time, while the testbenches of the
+builds that the selected runs need are built, three at a time. The runs of
+a testbench are queued as soon as it has built, and a testbench that
+fails to build fails its runs without starting them, so that make does not
+try the build again for every run.
+
+Elaboration
+~~~~~~~~~~~
+
+Yosys reads every shipped build with ``read_slang``, runs ``proc`` and
+``check -assert``, and fails on any latch. The K_MAX 8 and 16 builds are
+flattened first, so a combinational loop that crosses units is found too.
+The K_MAX 32 builds (default, m32 and m64) are checked module by module
+only. The default build needs about 12 GB unflattened, and flattening
+copies every lane module once per instance, so we did not try it on the
+shared machine. Loops that cross units are therefore checked on the
+smaller builds, which have the same modules at smaller sizes, and the
+known issues list the gap. The flattened K_MAX 16 build and the m32 build
+both stopped at a 6 GB address-space limit, so every build except K_MAX 8
+takes a lock in ``build/elab``, one at a time, and ``make -j2 elab`` runs
+the K_MAX 8 build beside them. The flattened K_MAX 8 build took 5.6
+minutes and 3.4 GB.
+
+Testbench build
+~~~~~~~~~~~~~~~
+
+The figures below were taken on this machine while seven other
+engineers were building and simulating on it, with a load average
+between 10 and 28 on eight cores, so the wall-clock times are longer than
+on an idle machine. Generated C++ and CPU time depend much less on the
+load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Generated C++
+     - Wall clock
+     - CPU (user + system)
+     - Peak memory
+   * - K_MAX 8, flat (before)
+     - 143 MB
+     - 40 min (2 jobs)
+     - 982 s
+     - 1.2 GB
+   * - K_MAX 8, design library with lane blocks
+     - 44 MB
+     - 6.0 min (2 jobs)
+     - 311 s
+     - 0.45 GB
+   * - default, design library with lane blocks
+     - 102 MB
+     - 8.8 min (4 jobs)
+     - 637 s
+     - 0.85 GB
+
+The flat default build had taken about 20 minutes with four compile
+jobs, and its generated C++ was about eight times that of the library.
+It was not measured again here, because it needs the machine-wide lock for
+big jobs for 20 minutes. A wider set of hierarchical blocks (the whole
+Householder, back, U builder, Gram, msv_cmd and msv_dma units and the D&C
+engine on top of the lanes) gave about the same amount of C++ (90 MB) and
+took 20 minutes with two jobs under a load of 20, so we kept the lanes
+only. Verilation of the default design library takes about three minutes of
+the build and runs on one core.
+
+The split costs some simulation speed, because every lane block is
+evaluated through its own wrapper. On the K_MAX 8 build, ``back_to_back``
+seed 1 (17,002 cycles) took 7.0 s of CPU flat, 8.2 s with the lane
+blocks and 9.5 s with the lane blocks and the bound checkers, and
+``single`` seed 1 (32,712 cycles) 13.1 s, 15.3 s and 17.2 s. That is
+about 2,500, 2,100 and 1,850 cycles per CPU second. The three binaries
+ran side by side, so they saw the same load.
+
+Plan for half an hour
+~~~~~~~~~~~~~~~~~~~~~
+
+CI has the machine to itself, so ``.ci/run`` sets ``TB_CXX_JOBS=4``. The
+aim is 30 minutes on eight cores and 23 GB. The last measured run of
+``.ci/run`` before the changes above took 3,647 s. The plan is:
+
+* lint: the five Verilator runs in parallel (``-j5``). A K_MAX 32 lint
+  took about four minutes in the last CI run, so the step should take
+  about five.
+* elab: the four large builds one at a time under the lock, with K_MAX 8
+  beside them. This is the step that is furthest from the aim, because the
+  default build alone needs 12 GB and cannot share the machine with
+  another large elaboration.
+* test: the default testbench now builds in under ten minutes while the
+  unit tests run, and the runs start as soon as it is built. The ``ci``
+  tier keeps every top-level run that has passed.
+* mutants: 31 rows, four at a time, each building its catching unit
+  testbench in a copy of the tree. A unit test that covers several builds
+  (``back-test`` builds K_MAX 8, 16 and 32 in turn) stops at the first
+  build that fails, so most killed rows pay for one build only.
+
+Not measured here: the time of a whole ``.ci/run``, of ``make lint``,
+of the default, m32 and m64 elaborations and of ``make mutants``, because
+each needs the lock or most of the machine for a long time while the
+other engineers were using it. CI prints the time of every step, and the
+next run gives these figures.

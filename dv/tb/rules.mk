@@ -16,6 +16,9 @@ TB_SOURCES := $(TB_DIR)/msv_tb_if.sv $(TB_DIR)/msv_tb_pkg.sv $(TB_DIR)/msv_tb_to
 TB_INCLUDES := $(wildcard $(TB_DIR)/*.svh) dv/model/msv_model_dpi.svh
 TB_MODEL_C_ALL = $(if $(MODEL_DPI_SRCS),$(MODEL_DPI_SRCS),$(abspath $(wildcard dv/model/*.c)))
 TB_RTL_FILES = $(shell find rtl -name '*.sv' -o -name '*.f')
+# The lane checker of msv_dcvec_lane binds to bit selects of the lane's own arrays, which
+# Verilator 5.052 rejects inside a hierarchical block, so it runs in the D&C unit test only
+TB_CHECKERS ?= $(filter-out rtl/dc/msv_dcvec_lane_chk.sv,$(CHECKERS))
 
 # Random initial state and assertions in both halves of the build
 TB_COMMON_FLAGS := --assert --x-assign unique --x-initial unique \
@@ -45,7 +48,7 @@ $(TB_DUT)/libmsv_top.a: $(TB_RTL_FILES) $(TB_DIR)/msv_tb_hier.vlt
 	@mkdir -p $(TB_BUILD)
 	verilator --cc $(TB_COMMON_FLAGS) --hierarchical $(TB_DIR)/msv_tb_hier.vlt \
 	  --lib-create msv_top --prefix Vmsv_dut --top-module msv_top --Mdir $(TB_DUT) \
-	  -f $(TB_RTL_F) > $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
+	  -f $(TB_RTL_F) $(TB_CHECKERS) > $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
 	$(MAKE) -C $(TB_DUT) -f Vmsv_dut_hier.mk hier_build -j $(TB_CXX_JOBS) $(TB_OPT) \
 	  >> $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
 

@@ -58,7 +58,10 @@ dominant columns.
 ## Running
 
 The test command is `make test`, and `.ci/run` runs `make lint`, `make elab`,
-`make test` and `make mutants` after installing the Python packages it needs.
+`make test` and `make mutants` after installing the Python packages it needs,
+and prints the time of each. `make test` runs the unit tests and the `ci` tier
+of `dv/tb/regression.list`, and `make tb-regress` runs every top-level line on
+every build.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, Verible, Python 3.11 with NumPy and gcc, and the
 Python package softfloatpy checks the FP operators. The float64 references of
@@ -67,10 +70,12 @@ not needed.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on every tested build |
+| `make lint` | Verilator -Wall and slang on every tested build, Verible format check of `rtl/` |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make test` | unit tests, model tests and the top-level regression |
 | `make mutants` | the mutant table against its catching tests |
+| `make tb-build BUILD=<build>` | top-level testbench of one build (default, k8, k16, m32, m64) |
+| `make tb-run BUILD=<build> TEST=<name> SEED=<n>` | one top-level test |
 | `make schedule` | regenerates `doc/schedule_table.rst` |
 | `make synth UNIT=<module>` | ASAP7 synthesis and floorplan timing of one unit |
 | `make cmd-formal` | bounded proofs of msv_cmd |
