@@ -412,7 +412,10 @@ any, and that name is what ``dv/known_failures.txt`` lists.
 
 ``dv/regress.py`` first builds what the tests share (``model-lib``). It
 then starts the unit tests, eight at a time, while the testbenches of the
-builds that the selected runs need are built, three at a time. The runs of
+builds that the selected runs need are built, two at a time, with
+``TB_CXX_JOBS`` compile jobs each. The largest compile process of the
+default testbench peaked at 0.85 GB, so two builds of four jobs stay
+below 7 GB beside the unit tests. The runs of
 a testbench are queued as soon as it has built, and a testbench that
 fails to build fails its runs without starting them, so that make does not
 try the build again for every run.
@@ -503,9 +506,15 @@ aim is 30 minutes on eight cores and 23 GB. The last measured run of
   unit tests run, and the runs start as soon as it is built. The ``ci``
   tier keeps every top-level run that has passed.
 * mutants: 31 rows, four at a time, each building its catching unit
-  testbench in a copy of the tree. A unit test that covers several builds
-  (``back-test`` builds K_MAX 8, 16 and 32 in turn) stops at the first
-  build that fails, so most killed rows pay for one build only.
+  testbench in a copy of the tree. Rows cannot share a testbench build,
+  because each one changes the RTL, but every copy takes the products
+  that no RTL file feeds (the FP operator vectors, the D&C reference
+  libraries and the model library) from the regression that ran before,
+  with their times, so make does not remake them. A unit test that
+  covers several builds (``back-test`` builds K_MAX 8, 16 and 32 in turn)
+  stops at the first build that fails, so most killed rows pay for one
+  build only. The default-build D&C rows start first, because they are
+  the longest.
 
 Not measured here: the time of a whole ``.ci/run``, of ``make lint``,
 of the default, m32 and m64 elaborations and of ``make mutants``, because

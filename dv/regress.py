@@ -107,7 +107,7 @@ def main():
                         help="top-level tier: ci, or full for every line")
     parser.add_argument("--build", default="", help="top-level runs of this build only")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--build-jobs", type=int, default=3,
+    parser.add_argument("--build-jobs", type=int, default=2,
                         help="testbench builds at once, each with TB_CXX_JOBS compile jobs")
     parser.add_argument("--timeout", type=int, default=3000)
     parser.add_argument("--only", default="", help="regular expression on test names")

@@ -45,6 +45,11 @@ def test_command(name):
     raise SystemExit("catching test %s is not in dv/regress.list" % name)
 
 
+# Build products that no RTL file feeds, shared by every copy when the regression has made them
+SHARED_PRODUCTS = ("build/fpu/vectors", "build/dc/libdcref.so", "build/dc/libdctb.a", "build/dc/cobj",
+                   "build/model")
+
+
 def run_row(row, timeout):
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -54,7 +59,16 @@ def run_row(row, timeout):
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(copy, item), ignore=shutil.ignore_patterns("build"))
         elif os.path.exists(source):
-            shutil.copy(source, copy)
+            shutil.copy2(source, copy)
+    # Copies keep their times, so make sees the shared products as up to date
+    for item in SHARED_PRODUCTS:
+        source = os.path.join(ROOT, item)
+        target = os.path.join(copy, item)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        if os.path.isdir(source):
+            shutil.copytree(source, target)
+        elif os.path.exists(source):
+            shutil.copy2(source, target)
     target = os.path.join(copy, row["path"])
     lines = open(target).read().split("\n")
     number = row["line"]
@@ -91,6 +105,8 @@ def main():
     rows = [row for row in read_table() if row["test"] != "-"]
     if args.tests:
         rows = [row for row in rows if row["test"] in args.tests.split(",")]
+    # The default-build D&C rows are the longest, so they start first
+    rows.sort(key=lambda row: 0 if row["test"].startswith("dc-default") else 1)
     waived = read_reasons("waivers.txt")
     known = read_reasons("known_survivors.txt")
     bad = 0
