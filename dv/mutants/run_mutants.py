@@ -47,7 +47,7 @@ def test_command(name):
 
 # Build products that no RTL file feeds, shared by every copy when the regression has made them
 SHARED_PRODUCTS = ("build/fpu/vectors", "build/dc/libdcref.so", "build/dc/libdctb.a", "build/dc/cobj",
-                   "build/model")
+                   "build/model/libmsv_model.so")
 
 
 def run_row(row, timeout):
