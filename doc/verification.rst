@@ -440,10 +440,9 @@ minutes and 3.4 GB.
 Testbench build
 ~~~~~~~~~~~~~~~
 
-The figures below were taken on this machine while seven other
-engineers were building and simulating on it, with a load average
-between 10 and 28 on eight cores, so the wall-clock times are longer than
-on an idle machine. Generated C++ and CPU time depend much less on the
+The figures below were taken while the machine was shared with other
+builds and simulations, at a load average between 10 and 28 on eight
+cores, so the wall-clock times are longer than on an idle machine. Generated C++ and CPU time depend much less on the
 load.
 
 .. list-table::
@@ -471,7 +470,7 @@ load.
      - 0.85 GB
 
 The flat default build had taken about 20 minutes with four compile
-jobs, and its generated C++ was about eight times that of the library.
+jobs for about 830 MB of generated C++, eight times that of the library.
 It was not measured again here, because it needs the machine-wide lock for
 big jobs for 20 minutes. A wider set of hierarchical blocks (the whole
 Householder, back, U builder, Gram, msv_cmd and msv_dma units and the D&C
@@ -495,9 +494,10 @@ CI has the machine to itself, so ``.ci/run`` sets ``TB_CXX_JOBS=4``. The
 aim is 30 minutes on eight cores and 23 GB. The last measured run of
 ``.ci/run`` before the changes above took 3,647 s. The plan is:
 
-* lint: the five Verilator runs in parallel (``-j5``). A K_MAX 32 lint
-  took about four minutes in the last CI run, so the step should take
-  about five.
+* lint: the five Verilator runs in parallel (``-j5``). The K_MAX 8
+  Verilator lint took 2.0 minutes (56 s of CPU, 0.8 GB), the default-build
+  slang run 1.7 s and the format check 5.5 s. A K_MAX 32 lint took about
+  four minutes in the last CI run, so the step should take about five.
 * elab: the four large builds one at a time under the lock, with K_MAX 8
   beside them. This is the step that is furthest from the aim, because the
   default build alone needs 12 GB and cannot share the machine with
