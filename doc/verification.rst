@@ -410,15 +410,15 @@ a comment. ``make tb-regress`` runs both tiers on every build. A run is
 named ``tb/<build>/<test>/<seed>``, followed by its plusargs when it has
 any, and that name is what ``dv/known_failures.txt`` lists.
 
-``dv/regress.py`` first builds what the tests share (``model-lib``). It
-then starts the unit tests, eight at a time, while the testbenches of the
-builds that the selected runs need are built, two at a time, with
-``TB_CXX_JOBS`` compile jobs each. The largest compile process of the
-default testbench peaked at 0.85 GB, so two builds of four jobs stay
-below 7 GB beside the unit tests. The runs of
-a testbench are queued as soon as it has built, and a testbench that
-fails to build fails its runs without starting them, so that make does not
-try the build again for every run.
+``dv/regress.py`` first builds what the tests share (``model-lib``), one
+at a time, and then the testbenches of the builds that the selected runs
+need, two at a time with ``TB_CXX_JOBS`` compile jobs each. The largest
+compile process of the default testbench peaked at 0.85 GB, so two
+builds of four jobs stay below 7 GB. The tests start when every build is
+done, eight at a time, because a unit test may compile a large model of
+its own (the default-build D&C testbench needs about 14 GB). A testbench
+that fails to build fails its runs without starting them, so that make
+does not try the build again for every run.
 
 Elaboration
 ~~~~~~~~~~~
@@ -502,9 +502,9 @@ aim is 30 minutes on eight cores and 23 GB. The last measured run of
   beside them. This is the step that is furthest from the aim, because the
   default build alone needs 12 GB and cannot share the machine with
   another large elaboration.
-* test: the default testbench now builds in under ten minutes while the
-  unit tests run, and the runs start as soon as it is built. The ``ci``
-  tier keeps every top-level run that has passed.
+* test: the default testbench now builds in under ten minutes, beside
+  one other testbench. The ``ci`` tier keeps every top-level run that
+  has passed.
 * mutants: 31 rows, four at a time, each building its catching unit
   testbench in a copy of the tree. Rows cannot share a testbench build,
   because each one changes the RTL, but every copy takes the products

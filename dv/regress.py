@@ -6,7 +6,6 @@ import os
 import re
 import subprocess
 import sys
-import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -129,51 +128,34 @@ def main():
         tests = [entry for entry in tests if re.search(args.only, entry[0])]
     known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
 
-    # Shared builds first. Unit tests then start at once, and the runs of a testbench are
-    # queued as soon as that testbench has built.
+    # Shared builds one at a time, then the testbenches two at a time. Tests start only when
+    # every build is done, because a unit test may compile a large model of its own (the
+    # default-build D&C testbench needs about 14 GB) and the machine has 23 GB.
     failed = []
     shared = [entry for entry in builds if not entry[0].startswith("tb-build-")]
     tb_builds = [entry for entry in builds if entry[0].startswith("tb-build-")]
     for name, ok, seconds, output in map(run_build, shared):
         report_build(name, ok, seconds, output, failed)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.build_jobs)) as builder:
+        for name, ok, seconds, output in builder.map(run_build, tb_builds):
+            report_build(name, ok, seconds, output, failed)
+
+    # A run of a testbench that did not build fails without starting, so make does not
+    # try the build again for every run
+    unbuilt = [name[len("tb-build-"):] for name in failed if name.startswith("tb-build-")]
+    for name, _ in tests:
+        if name.startswith("tb/") and name.split("/")[1] in unbuilt:
+            print("FAIL  %-40s testbench did not build" % name, flush=True)
+            failed.append(name)
+    tests = [entry for entry in tests if entry[0] not in failed]
     results = []
-    lock = threading.Lock()
-
-    def finished(result):
-        name, ok, checks, code, seconds, log = result
-        state = "PASS" if ok else ("XFAIL" if name in known else "FAIL")
-        detail = "%d passed, %d failed" % checks if checks else "no summary line, exit %d" % code
-        with lock:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for result in pool.map(lambda entry: run(entry, args.timeout), tests):
             results.append(result)
+            name, ok, checks, code, seconds, log = result
+            state = "PASS" if ok else ("XFAIL" if name in known else "FAIL")
+            detail = "%d passed, %d failed" % checks if checks else "no summary line, exit %d" % code
             print("%-5s %-40s %6.1f s  %s" % (state, name, seconds, detail), flush=True)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.build_jobs)) as builder:
-        waiting = []
-
-        def start(entry):
-            future = pool.submit(run, entry, args.timeout)
-            future.add_done_callback(lambda done: finished(done.result()))
-            waiting.append(future)
-
-        for entry in tests:
-            if not entry[0].startswith("tb/"):
-                start(entry)
-        building = {builder.submit(run_build, entry): entry[0][len("tb-build-"):] for entry in tb_builds}
-        for future in concurrent.futures.as_completed(building):
-            name, ok, seconds, output = future.result()
-            with lock:
-                report_build(name, ok, seconds, output, failed)
-            build = building[future]
-            for entry in tests:
-                if entry[0].startswith("tb/%s/" % build):
-                    if ok:
-                        start(entry)
-                    else:
-                        # A run of a testbench that did not build fails without starting
-                        print("FAIL  %-40s testbench did not build" % entry[0], flush=True)
-                        failed.append(entry[0])
-        concurrent.futures.wait(waiting)
 
     passed = sum(1 for result in results if result[1])
     xfail = [result[0] for result in results if not result[1] and result[0] in known]
