@@ -416,7 +416,8 @@ need, two at a time with ``TB_CXX_JOBS`` compile jobs each. The largest
 compile process of the default testbench peaked at 0.85 GB, so two
 builds of four jobs stay below 7 GB. The tests start when every build is
 done, eight at a time, because a unit test may compile a large model of
-its own (the default-build D&C testbench needs about 14 GB). A testbench
+its own (the default-build D&C testbench needs about 4 GB to verilate and
+2.5 GB per compile job). A testbench
 that fails to build fails its runs without starting them, so that make
 does not try the build again for every run.
 
