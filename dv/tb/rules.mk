@@ -43,7 +43,7 @@ tb-build-all:
 # lane module sharing one compiled hierarchical block (dv/tb/msv_tb_hier.vlt). Verilator
 # refuses hierarchical blocks under --timing when the testbench classes are in the same
 # run, so only the testbench is verilated with --timing, around the library's wrapper.
-$(TB_DUT)/libmsv_top.a: $(TB_RTL_FILES) $(TB_DIR)/msv_tb_hier.vlt
+$(TB_DUT)/libmsv_top.a: $(TB_RTL_FILES) $(TB_DIR)/msv_tb_hier.vlt $(TB_DIR)/rules.mk
 	@rm -rf $(TB_DUT)
 	@mkdir -p $(TB_BUILD)
 	verilator --cc $(TB_COMMON_FLAGS) --hierarchical $(TB_DIR)/msv_tb_hier.vlt \
