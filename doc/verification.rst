@@ -549,7 +549,10 @@ aim is 30 minutes on eight cores and 23 GB. The last measured run of
   covers several builds (``back-test`` builds K_MAX 8, 16 and 32 in turn)
   stops at the first build that fails, so most killed rows pay for one
   build only. The default-build D&C rows start first, because they are
-  the longest.
+  the longest. The four FP operator rows took 434 s two at a time under
+  a load of about 25, and about 100 s of CPU each, with the vectors taken
+  from the regression (``make fpu-test`` alone took 230 s, vectors
+  included).
 
 Not measured here: the time of a whole ``.ci/run``, of ``make lint``,
 of the default, m32 and m64 elaborations and of ``make mutants``, because
