@@ -135,6 +135,11 @@ Not built or not run
   because those requests do not carry the ring.
 * ``msv_cmd_jobs.sv`` (661 lines) and ``msv_dcvec_lane.sv`` (815
   lines) are past the house split size of about 600 lines of logic.
+* The top-level tests run without the bound checker modules. With them
+  (``make tb-build TB_CHECKERS=all``), the reset assertions of
+  ``msv_regs_chk`` and ``msv_cmd_chk`` fire in the second cycle of some
+  seeds, because the testbench holds rst_n low from time zero and the
+  reset flops see no falling edge before the first clock.
 * The time of a whole CI run after the build changes is not measured
   yet. Elaboration of the three K_MAX = 32 builds runs one at a time and
   is the step furthest from the half-hour aim.

@@ -363,11 +363,18 @@ D&C engines are generated and compiled once. Verilator refuses
 hierarchical blocks when classes with timing controls are verilated in the
 same run, which is why the design is a library of its own. The testbench
 never reaches into the design's hierarchy, so nothing is lost by the
-split. The library also carries the bound checker modules
-(``rtl/*/msv_*_chk.sv``), so their assertions run in every top-level
-test. The one exception is the checker of ``msv_dcvec_lane``, which binds
-to bit selects of the lane's internal arrays. Verilator 5.052 rejects
-that inside a hierarchical block, so it runs in the D&C unit test only.
+split.
+
+The bound checker modules (``rtl/*/msv_*_chk.sv``) are not in the
+library by default. ``make tb-build TB_CHECKERS=all`` builds a library
+with them, in ``build/tb/<build>_checkers``, leaving out only the checker
+of ``msv_dcvec_lane``, which binds to bit selects of the lane's internal
+arrays (Verilator 5.052 rejects that inside a hierarchical block). On the
+K_MAX 8 build seven directed tests passed with the checkers, but
+``random`` seeds 2 and 11 stopped in their second cycle on the reset
+assertions of ``msv_regs_chk`` and ``msv_cmd_chk``. The testbench holds
+rst_n low from time zero, so a flop with an asynchronous reset sees no
+falling edge before the first clock and starts from its random value.
 
 ``+SLACK=<n>`` moves every release that a test places at the earliest
 admissible cycle n cycles later, which helps to bound an unexpected
