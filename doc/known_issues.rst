@@ -39,17 +39,18 @@ Failing tests
        its reservation and kept reading the bank while job 5's U builder
        rewrote it. The faster U builder made this visible, because it brings
        job 3's export request closer to job 1's abort. A tracker is now
-       released only by a response of the job it tracks. The test stays on
-       this list until it passes on the default build.
-   * - ``tb/k8/overrun_gram/1``, ``tb/k8/overrun_sigma_v/1``,
-       ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``
-     - Data corruption under slow memory, for every export kind, with the
-       same cause as ``slow_writes`` and the same fix. When an export
-       overran its bank while the producer of the job two places later
-       started writing that bank, the older export wrote words of the newer
-       job (job 2 held job 4's words: 36 of 128 FP32 U words, 32 int16
-       samples, 16 V words, 4 Gram words). The tests stay on this list until
-       they pass again.
+       released only by a response of the job it tracks. The same test
+       passes on the K_MAX 8 build (``tb/k8/slow_writes/1``). It stays on
+       this list until it passes on the default build, which has not been
+       rerun since the fix.
+   * - ``tb/k8/overrun_gram/1``
+     - Fails only on the two points of ``stall_aw`` and ``stall_b`` below
+       (WRITE_OVERRUN on job 0 with every Gram word written, and a wb_time
+       for job 5, whose Gram export wrote no beat). Before the msv_cmd fix
+       described under ``slow_writes`` it also found words of the job two
+       places later in an overrun export, for every export kind. With the
+       fix, ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``,
+       ``tb/k8/overrun_sigma_v/1`` and ``tb/k8/slow_writes/1`` pass.
    * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``
      - Records carry WRITE_OVERRUN although every export word was written
        and is exact, when only AWREADY or only the write responses are
@@ -60,11 +61,6 @@ Failing tests
        ``stall_b`` a job whose only export wrote no beat also posts a
        wb_time although no response arrived, which the specification does
        not define yet.
-   * - ``tb/k8/bus_error_rings/1``, ``tb/k8/error_same_cycle/1``
-     - BUSERR_INFO reported ring 0 for channel read and export write errors
-       of jobs on rings 1 to 3. Prefetch and export requests now carry the
-       job's ring and msv_dma reports it. The tests stay on this list until
-       they pass again.
    * - ``model-dc-probe``
      - 24 of 120,001 synthetic tridiagonal matrices miss the 1e-4 residual
        at iters = 10 (worst 1.0e-2), because a root very close to its own
