@@ -161,7 +161,9 @@ and ``make mutants`` runs them all in CI.
      - M18 (reason in ``dv/mutants/waivers.txt``)
    * - Surviving, test still missing (4)
      - M02 (eligibility window boundary), M03 (lead check in the what-if
-       fit), M08 (record slot full out of reset), M22 (undecided on the
-       default build); reasons in ``dv/mutants/known_survivors.txt``
+       fit), M08 (record slot full out of reset, whose new check fails on
+       the mutated default build but whose runner rerun timed out), M22
+       (undecided on the default build); reasons in
+       ``dv/mutants/known_survivors.txt``
 
 A surviving row that is not listed fails ``make mutants``.
