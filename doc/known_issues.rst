@@ -51,10 +51,10 @@ Failing tests
        places later in an overrun export, for every export kind. With the
        fix, ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``,
        ``tb/k8/overrun_sigma_v/1`` and ``tb/k8/slow_writes/1`` pass.
-   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``
+   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``, ``tb/k8/stall_w/2``
      - Records carry WRITE_OVERRUN although every export word was written
-       and is exact, when only AWREADY or only the write responses are
-       slow. The tests require WRITE_OVERRUN exactly when words are
+       and is exact, when only AWREADY, only WREADY or only the write
+       responses are slow. The tests require WRITE_OVERRUN exactly when words are
        missing, but the specification (Exports) counts an export as being
        written until its last write response, so the flag can come with
        complete data. The tests or the specification must change. In
