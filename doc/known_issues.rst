@@ -35,6 +35,14 @@ Failing tests
        U builder was widened to beat writes, so the abort of an overrunning
        U export is suspected to come too late for the new write timing. It
        must be fixed before a release.
+   * - ``dc-default-short-after-long``, ``dc-k8-short-after-long``
+     - Data corruption in the D&C stage. A K = 1 job can reach the stage
+       ``lat_hh(1)`` = 4 cycles after the previous job, which the schedule
+       allows, while the other engine is still copying the earlier job's
+       T (K + 6 cycles). Both engines then read the T buffer in one cycle,
+       the checker assertion on the single T port fires, and the earlier
+       job's Λ and Q_D are wrong (72 of 72 words at K = 8). It must be
+       fixed before a release.
    * - ``model-dc-probe``
      - 24 of 120,001 synthetic tridiagonal matrices miss the 1e-4 residual
        at iters = 10 (worst 1.0e-2), because a root very close to its own
@@ -95,12 +103,6 @@ Not built or not run
 * The top-level testbench runs only the default build. The int16 U format
   is built and checked against the model in the unit test, but no
   top-level test asks for it.
-* The D&C unit test compares against its own C reference of the listing,
-  written by the stage's designer. The reference model's D&C stage, which
-  is independent, is used by the top-level scoreboard only.
-* The new undo path of the D&C stage is reached only at tree step 0 in the
-  K_MAX = 8 unit test. No test forces close-pole rotations at higher tree
-  steps.
 * No test makes a read and a write error arrive in the same cycle (the
   write is reported and the read dropped), and the AXI memory models
   interleave the two read IDs only at burst boundaries.

@@ -79,6 +79,12 @@ side prints which).
    * - ``msv_model_refl_written``
      - ``k``, ``word``. Returns 1 if the Householder stage writes complex
        word ``word`` of the reflector slot for a job of that K, else 0
+   * - ``msv_model_dc_deflations``
+     - ``level``. Returns the deflations of the last
+       ``msv_model_stage_dc`` call at that merge level (1 to 5)
+   * - ``msv_model_dc_rotations``
+     - ``level``, ``step``. Returns how many of those deflations were
+       close-pole rotations at tree step ``step`` of the level
 
 The arrays are dense for the job's own M, K and T, without the padding of
 the export layouts.
@@ -256,6 +262,59 @@ matrices of this kind seem to be rare from real channels, but nothing in
 the listing bounds them. We expect that starting the iteration nearer the
 pole, or taking the step from the origin rather than from tau, would avoid
 the bisections, but neither has been tried.
+
+D&C unit testbench
+------------------
+
+The D&C stage has its own testbench (``dv/dc``), because its deflation
+paths are hard to reach from a channel matrix. It drives ``msv_dc`` through
+its ports only, as msv_hh and msv_back would. For every job it builds a
+tridiagonal T, runs ``msv_model_stage_dc`` on it over DPI-C, writes T into
+the job's bank, starts the job and then reads Λ and every row of Q_D back
+through the read port of the engine's output bank. The testbench checks:
+
+* every word of Λ and Q_D bit for bit against the model, including the +0
+  padding beyond K;
+* the finish pulse exactly ``lat_dc(k, iters)`` cycles after the start,
+  taken from ``msv_sched_pkg`` at run time, so the test follows any change
+  of the schedule;
+* ``ndefl`` and the rest of the job context at the finish;
+* for jobs of 10 or more iterations, the float64 bounds of the
+  accuracy target on the returned values (eigenvalues against a Sturm
+  bisection of T, max |Q_D^T Q_D − I| and ‖T Q_D − Q_D Λ‖_F / ‖T‖_F, all
+  below 1e-4).
+
+The constructed cases would pass vacuously if the listing stopped
+deflating them, so the testbench asks the model what happened. A T with
+zero couplings must deflate every lane of every merged block at each level
+(``msv_model_dc_deflations`` against the block sizes of the split tree).
+The close-pole cases must rotate at every level, and over the test every
+tree step of every level must have rotated in at least one job
+(``msv_model_dc_rotations``).
+
+The close-pole cases come from a graded path. The torn poles are all near
+zero, and the coupling that a level-l merge sees is about 2^(21 l) times
+that of level l − 1. The child spectra of every merge then lie inside its
+close-pole tolerance (2^-20 of the largest coupling term), so each merge
+collapses its runs of close poles over all its tree steps. At K = 32 this
+gives rotations at all 15 pairs of level and tree step in one job, and the
+undo of merge step 8 then runs chains of rotations that share rows.
+
+A job is started no earlier than the schedule allows: its engine must have
+finished the previous job, and the previous start must lie at least
+``lat_hh(k)`` cycles back, since msv_hh holds the job that long. T of a
+job is written only after the job two back has loaded its copy (k + 6
+cycles). Two finishes never fall in one cycle, because the engines share
+``dc_back_start``, which the admission of stage 4 also rules out.
+
+Every simulation starts from random flop and RAM contents
+(``+verilator+rand+reset+2``) with assertions on, and ends with
+``N passed, M failed``. A group runs as ``make dc-test-<build>-<group>``,
+and ``make dc-test-default`` and ``make dc-test-k8`` run every group of the
+default and the K_MAX = 8 build. The groups and their cases are in the test
+plan, section "D&C unit test". ``make dc-test-ref`` runs the model's D&C
+stage alone against ``numpy.linalg.eigvalsh`` over every K and the
+degenerate cases, with the same bounds.
 
 Top-level testbench
 -------------------

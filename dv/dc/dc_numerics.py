@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Float64 accuracy checks of the stage 3 reference against numpy.linalg.eigh."""
+"""Float64 accuracy checks of the model's D&C stage against numpy.linalg.eigh."""
 import ctypes
 import sys
 
@@ -11,8 +11,8 @@ KMAX = 32
 def load(path):
     lib = ctypes.CDLL(path)
     u32p = ctypes.POINTER(ctypes.c_uint32)
-    lib.dc_ref_stage.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, u32p, u32p, u32p, u32p,
-                                 ctypes.POINTER(ctypes.c_int)]
+    lib.msv_model_stage_dc.argtypes = [ctypes.c_int, ctypes.c_int, u32p, u32p, u32p, u32p,
+                                       ctypes.POINTER(ctypes.c_int)]
     return lib
 
 
@@ -34,9 +34,11 @@ def run(lib, d, e, iters):
     qd = np.zeros(KMAX * KMAX, np.uint32)
     nd = ctypes.c_int(0)
     p = ctypes.POINTER(ctypes.c_uint32)
-    lib.dc_ref_stage(k, KMAX, iters, d32.ctypes.data_as(p), e32.ctypes.data_as(p),
-                     lam.ctypes.data_as(p), qd.ctypes.data_as(p), ctypes.byref(nd))
-    return lam, qd.reshape(KMAX, KMAX), nd.value
+    status = lib.msv_model_stage_dc(k, iters, d32.ctypes.data_as(p), e32.ctypes.data_as(p),
+                                    lam.ctypes.data_as(p), qd.ctypes.data_as(p), ctypes.byref(nd))
+    if status != 0:
+        raise RuntimeError(f"msv_model_stage_dc returned {status} for k={k}")
+    return lam[:k], qd[:k * k].reshape(k, k), nd.value
 
 
 def metrics(d, e, lam_bits, qd_bits):

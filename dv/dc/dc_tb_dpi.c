@@ -1,9 +1,8 @@
-// DPI helpers of the D&C testbench: the listing reference and float64 checks
+// DPI helpers of the D&C testbench: test matrices and float64 checks
 #include <math.h>
 #include <stdint.h>
 #include <string.h>
 
-#include "dc_ref.h"
 #include "msv_fp.h"
 
 #ifdef __cplusplus
@@ -11,26 +10,14 @@ extern "C" {
 #endif
 
 #define SLOTS 256
-#define KM DC_REF_K_MAX
+#define KM 32
 
 typedef struct {
   uint32_t d[KM], e[KM];
-  uint32_t ref_lambda[KM], ref_q[KM * KM];
   uint32_t got_lambda[KM], got_q[KM * KM];
 } slot_t;
 
 static slot_t slots[SLOTS];
-
-int dc_tb_run_ref(int slot, int k, int kmax, int iters) {
-  slot_t *s = &slots[slot & 255];
-  int ndefl = 0;
-  dc_ref_stage(k, kmax, iters, s->d, s->e, s->ref_lambda, s->ref_q, &ndefl);
-  return ndefl;
-}
-
-int dc_tb_ref_lambda(int slot, int i) { return (int)slots[slot & 255].ref_lambda[i]; }
-
-int dc_tb_ref_q(int slot, int kmax, int r, int c) { return (int)slots[slot & 255].ref_q[r * kmax + c]; }
 
 void dc_tb_set_got(int slot, int kmax, int lambda, int r, int c, int value) {
   if (lambda)
@@ -120,6 +107,9 @@ enum {
   CASE_IDENTITY,
   CASE_CLOSE,
   CASE_GRADED,
+  CASE_GRADED_PATH,
+  CASE_ZERO_LEVEL,
+  CASE_SCALED_IDENTITY,
   CASE_KINDS
 };
 
@@ -139,11 +129,43 @@ static double rng_normal(void) {
 
 static uint32_t to_fp(double x) { return msv_fp_from_float((float)x); }
 
+// Merge level at which e_i is the coupling rho: one more than the trailing ones of i
+static int coupling_level(int i) {
+  int level = 1;
+  while (i & 1) {
+    i >>= 1;
+    level++;
+  }
+  return level;
+}
+
+// Torn poles all near zero, with the coupling of level l about 2^(spacing l) times that
+// of level l - 1. A merge then sees its child spectra as runs of poles that lie within
+// the close-pole tolerance of that level, so every tree step rotates. The seed adds a
+// relative jitter of up to 2^-12 to the couplings.
+static void graded_path(slot_t *s, int k, int spacing) {
+  double e[KM + 1];
+  int base = -3 * spacing;
+  for (int i = 0; i < k - 1; i++) {
+    e[i] = ldexp(1.0 + ldexp(rng_uniform(), -12), spacing * coupling_level(i) + base);
+  }
+  for (int i = 0; i < KM; i++) {
+    double left = (i > 0 && i < k) ? e[i - 1] : 0.0;
+    double right = (i < k - 1) ? e[i] : 0.0;
+    s->d[i] = (i < k) ? to_fp(left + right) : 0u;
+    s->e[i] = (i < k - 1) ? to_fp(e[i]) : 0u;
+  }
+}
+
 int dc_tb_case_kinds(void) { return CASE_KINDS; }
 
-void dc_tb_make_case(int slot, int kind, int k, int seed) {
+void dc_tb_make_case(int slot, int kind, int k, int seed, int param) {
   slot_t *s = &slots[slot & 255];
   rng_state = 0x9e3779b97f4a7c15ull ^ (uint64_t)(uint32_t)seed * 0x100000001b3ull;
+  if (kind == CASE_GRADED_PATH) {
+    graded_path(s, k, param);
+    return;
+  }
   for (int i = 0; i < KM; i++) {
     double d = 0.0, e = 0.0;
     switch (kind) {
@@ -172,6 +194,13 @@ void dc_tb_make_case(int slot, int kind, int k, int seed) {
       case CASE_GRADED:
         d = pow(10.0, -3.0 + 6.0 * rng_uniform());
         e = pow(10.0, -3.0 + 6.0 * rng_uniform());
+        break;
+      case CASE_ZERO_LEVEL:
+        d = 100.0 * rng_normal();
+        e = (coupling_level(i) == param) ? 0.0 : fabs(100.0 * rng_normal());
+        break;
+      case CASE_SCALED_IDENTITY:
+        d = ldexp(1.0, param);
         break;
       default:
         break;

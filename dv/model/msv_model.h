@@ -56,6 +56,11 @@ int msv_model_job(int m, int k, int t, int iters, uint32_t trunc_frac, int u_int
                   uint32_t *gram, uint32_t *sigma, uint32_t *inv_sigma, uint32_t *v, uint32_t *u,
                   int32_t *u_scale, int *rank, int *ndefl);
 
+// Deflations of the last msv_model_stage_dc call at one merge level, and the
+// close-pole rotations among them at one tree step of that level
+int msv_model_dc_deflations(int level);
+int msv_model_dc_rotations(int level, int step);
+
 // Cycles from a stage's start pulse to its done pulse, or the sum over stages
 int msv_model_latency(int m, int k, int t, int iters, int stage);
 

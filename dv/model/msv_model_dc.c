@@ -1,8 +1,15 @@
 // Stage 3 of the transaction model, divide and conquer on the tridiagonal T
+#include <string.h>
+
 #include "msv_model_int.h"
 
 #define TOL_C 0x35800000u
 #define NONE -1
+#define LEVELS_MAX 8
+
+// Deflations of the last job, by level and by close-pole tree step
+static int level_deflations[LEVELS_MAX];
+static int level_rotations[LEVELS_MAX][LEVELS_MAX];
 
 typedef struct {
   int start;  // s, first lane of the block
@@ -444,10 +451,13 @@ int msv_model_stage_dc(int k, int iters, const uint32_t *tdiag, const uint32_t *
   merge_t mg;
   int levels = 0;
   int deflations = 0;
+  int merged;
 
   if (!msv_model_params_ok(k, k, 1, iters)) {
     return MSV_MODEL_BAD_ARGS;
   }
+  memset(level_deflations, 0, sizeof(level_deflations));
+  memset(level_rotations, 0, sizeof(level_rotations));
 
   // Tearing into 1 x 1 leaves, e[i + 1] holding e_i
   e[0] = MSV_FP32_ZERO;
@@ -478,7 +488,12 @@ int msv_model_stage_dc(int k, int iters, const uint32_t *tdiag, const uint32_t *
       mg.length = (start + size < k) ? size : k - start;
       mg.level = level;
       mg.rho = e[start + size / 2];
-      deflations += merge_block(&mg, lam, q, iters);
+      merged = merge_block(&mg, lam, q, iters);
+      deflations += merged;
+      level_deflations[level] += merged;
+      for (int r = 0; r < mg.rotations; r++) {
+        level_rotations[level][mg.rot_step[r]]++;
+      }
     }
   }
 
@@ -492,4 +507,15 @@ int msv_model_stage_dc(int k, int iters, const uint32_t *tdiag, const uint32_t *
   }
   *ndefl = deflations;
   return MSV_MODEL_OK;
+}
+
+int msv_model_dc_deflations(int level) {
+  return (level >= 0 && level < LEVELS_MAX) ? level_deflations[level] : 0;
+}
+
+int msv_model_dc_rotations(int level, int step) {
+  if (level < 0 || level >= LEVELS_MAX || step < 0 || step >= LEVELS_MAX) {
+    return 0;
+  }
+  return level_rotations[level][step];
 }

@@ -24,6 +24,13 @@ import "DPI-C" function int msv_model_refl_written(
   input int word
 );
 
+import "DPI-C" function int msv_model_dc_deflations(input int level);
+
+import "DPI-C" function int msv_model_dc_rotations(
+  input int level,
+  input int step
+);
+
 import "DPI-C" msv_dpi_stage_gram = function int msv_model_stage_gram(
   input int m,
   input int k,
