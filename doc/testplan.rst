@@ -222,38 +222,34 @@ page (section "D&C unit testbench"). Every job in it is checked bit for bit
 against the reference model, its finish against ``lat_dc`` to the cycle,
 and its ``ndefl`` against the model. Each group below is one simulation,
 run on the default build and on the K_MAX = 8 build with
-``make dc-test-<build>-<group>``. Sizes above K_MAX are left out on the
-small build. All jobs use 10 iterations unless the table says otherwise.
+``make dc-test-<build>-<group>``. On the small build, sizes above K_MAX
+are left out, and the K = 9 cases run at K = 8. All jobs use 10 iterations
+unless the table says otherwise.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 62 20
+   :widths: 20 80
 
    * - Group
      - Stimulus and expected result
-     - Run time (default build)
    * - ``sizes``
      - Random T at K = 1 to 4 back to back, then K = 4, 16 and K_MAX one at
        a time with the cycles of every level printed. Random T at K = 1, 2,
        3, 5, 6, 7, 8, 13, 27 and K_MAX. The degenerate kinds (zero,
        diagonal, equal diagonal, equal 2 × 2 blocks, identity, clustered
        and graded) at K = 9 and K_MAX.
-     - see below
    * - ``every-size``
      - Random T at every K from 1 to K_MAX, both engines overlapped.
-     - 
    * - ``iters``
      - iters = 1 and 31 at K = 2, 5, 8 and K_MAX, the close-pole graded
        path at K_MAX with 1 and 31 iterations, and K = 8 at iters = 1, 6,
        11 … 31.
-     - 
    * - ``close``
      - The graded path with level spacings of 2^21 and 2^22 at K = 2, 3,
        5, 13, 27 and K_MAX, at every power of two from 4 to K_MAX/2 and at
        K = 6, 15 and 24. The model must show rotations at every level of
        every such job, and over the group at every tree step of every
        level. Equal diagonal, equal blocks and clustered T at K_MAX.
-     - 
    * - ``deflate``
      - Zero and random diagonal T (off-diagonals zero, as from equal-norm
        orthogonal columns) at K = 2, 3, 4, 5, 8, 13, 16, 27 and K_MAX,
@@ -262,19 +258,16 @@ small build. All jobs use 10 iterations unless the table says otherwise.
        at every level. Random T whose couplings at one level are zero, for
        every level at K_MAX and K_MAX − 5, where that level must deflate
        completely.
-     - 
    * - ``back-to-back``
      - Eight jobs on alternating engines (K = K_MAX, 2, K_MAX, K_MAX − 5,
        3, 2, K_MAX, 3, random and graded path, the sixth at 31
        iterations), each started in the earliest cycle the schedule
        allows: ``lat_hh(k)`` after the previous start, and from the third
        job on in the cycle in which its engine finishes its previous job.
-     - 
    * - ``short-after-long``
      - A K = 1 job ``lat_hh(1)`` = 4 cycles after a K = K_MAX job on the
        other engine, then two K = 1 jobs 4 cycles apart (1 and 31
        iterations). Both engines are loading T at once.
-     - 
 
 Requirement targets
 -------------------

@@ -10,6 +10,7 @@ DC_MODEL_LIB := build/model/libmsv_model.so
 DC_C_SRCS := dv/dc/dc_tb_dpi.c $(wildcard $(DC_MODEL_DIR)/msv_fp.c $(DC_MODEL_DIR)/msv_model*.c) \
   $(DC_MODEL_DIR)/msv_dpi.c
 DC_BUILDS := default k8
+DC_CXX_JOBS ?= 2
 
 # Test groups of tb_dc.sv (+TEST=<group>), one simulation each
 DC_GROUPS := sizes every-size iters close deflate back-to-back short-after-long
@@ -44,13 +45,17 @@ $(DC_BUILD)/libdctb.a: $(DC_C_SRCS) $(wildcard $(DC_MODEL_DIR)/*.h)
 
 .PRECIOUS: $(DC_BUILD)/%/Vtb_dc
 
+# The C++ is compiled after Verilator has exited and in 32 groups, which keeps the
+# default build below 5 GB (4 GB in Verilator, then two compilers of about 1 GB).
 $(DC_BUILD)/%/Vtb_dc: $(DC_RTL) $(DC_CHECKERS) dv/dc/tb_dc.sv $(DC_MODEL_DIR)/msv_model_dpi.svh $(DC_BUILD)/libdctb.a
 	@mkdir -p $(DC_BUILD)/$*
-	verilator --binary --timing --assert --x-assign unique --x-initial unique -fno-inline \
-	  --build-jobs 2 -Wno-fatal -Wno-lint -Wno-style --top-module tb_dc +incdir+$(DC_MODEL_DIR) \
-	  $(DC_DEFINES_$*) -Mdir $(DC_BUILD)/$* -o Vtb_dc -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1" \
+	verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique -fno-inline \
+	  --output-groups 32 -Wno-fatal -Wno-lint -Wno-style --top-module tb_dc +incdir+$(DC_MODEL_DIR) \
+	  $(DC_DEFINES_$*) -Mdir $(DC_BUILD)/$* -o Vtb_dc \
 	  $(DC_RTL) $(DC_CHECKERS) dv/dc/tb_dc.sv -LDFLAGS "$(abspath $(DC_BUILD)/libdctb.a) -lm" \
 	  > $(DC_BUILD)/$*.build.log 2>&1 || (tail -30 $(DC_BUILD)/$*.build.log; exit 1)
+	$(MAKE) -C $(DC_BUILD)/$* -f Vtb_dc.mk -j$(DC_CXX_JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 Vtb_dc \
+	  >> $(DC_BUILD)/$*.build.log 2>&1 || (tail -30 $(DC_BUILD)/$*.build.log; exit 1)
 
 # One simulation: build, group, log name
 define DC_SIM
