@@ -137,7 +137,9 @@ and ``make mutants`` runs them all in CI.
      - M18 (reason in ``dv/mutants/waivers.txt``)
    * - Surviving, test still missing (4)
      - M02 (eligibility window boundary), M03 (lead check in the what-if
-       fit), M08 (record slot full out of reset), M22 (undecided on the
-       default build); reasons in ``dv/mutants/known_survivors.txt``
+       fit), M08 (record slot full out of reset), M22 (extra Q RAM reads in
+       the merge multiply, not seen by any group of the K_MAX = 8 D&C test
+       and not run on the default build); reasons in
+       ``dv/mutants/known_survivors.txt``
 
 A surviving row that is not listed fails ``make mutants``.
