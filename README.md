@@ -51,7 +51,7 @@ dominant columns.
 | `rtl/` | RTL, one folder per unit, packages and `msv_top.sv` |
 | `dv/` | unit testbenches, the C reference model, the top-level testbench, regression and mutant scripts |
 | `doc/` | specification (`interface.rst`, `pipeline.rst`, `numerics.rst`, `schedule.rst`, the stage listings `ops_*.rst`), design review, test plan, verification, known issues |
-| `syn/` | ASAP7 synthesis flow for single units |
+| `syn/` | ASAP7 synthesis and timing flow, per unit or whole |
 | `sw/` | C register header |
 | `formal/` | SymbiYosys proofs of msv_cmd at K_MAX = 4 |
 
@@ -82,17 +82,18 @@ target that measured it. Cycles are 3 ns on the reference flow.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, M=64 K=16 T=16 iters=10 | at most 6,000 cycles | 6,211 cycles (missed) | `make schedule`, top-level test `latency` |
-| Latency, M=K=T=32 iters=10 | at most 12,000 cycles | 11,327 cycles | `make schedule` |
+| Latency, M=64 K=16 T=16 iters=10 | at most 6,000 cycles | 5,843 cycles (schedule table; the top-level test has not been re-run since the D&C change) | `make schedule`, top-level test `latency` |
+| Latency, M=K=T=32 iters=10 | at most 12,000 cycles | 10,810 cycles | `make schedule` |
 | Latency spread over data | zero | zero over every job of the top-level regression | `make test` |
-| Interval bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,791 cycles (largest stage occupancy, D&C halved) | `make schedule` |
+| Interval bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,607 cycles (largest stage occupancy, D&C halved) | `make schedule` |
 | Achievable rate, K=16 M=128, 200 draws | within 1% of float64 | within 0.001% | `make accuracy` |
 | Capacity after reduction, 8 panels M=K=32 T=16 | within 1% of float64 | within 0.001% | `make accuracy` |
-| max \|V^H V − I\| | below 1e-4 | 1.4e-6 (K=16), 1.8e-6 (K=32) | `make accuracy` |
+| max \|V^H V − I\| | below 1e-4 | 1.5e-6 (K=16), 2.2e-6 (K=32) | `make accuracy` |
 | \|BV − VΛ\|_F / \|B\|_F | below 1e-4 | 5.7e-7 (K=16), 9.6e-7 (K=32) | `make accuracy` |
 | Householder step of length i | about 90 + i cycles | 84 + i cycles | `make hh-test` |
 | Secular iteration at merge size L | about 50 + L cycles | L + 52 cycles | `make dc-test-default` |
 | FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
+| Units at 3 ns, both corners | positive setup slack | +663 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist; msv_hh, msv_back, msv_ubuild and msv_dc_engine not synthesized whole | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
 
 The accuracy figures come from the C reference model, which the RTL matches
 bit for bit in the unit tests and in the top-level scoreboard. The stage
