@@ -304,6 +304,14 @@ plan, section "D&C unit test". ``make dc-test-ref`` runs the model's D&C
 stage alone against ``numpy.linalg.eigvalsh`` over every K and the
 degenerate cases, with the same bounds.
 
+The C++ of the testbench is compiled after Verilator has exited, in 32
+groups, so a default build needs about 4.2 GB at most (in Verilator). It
+took 45 minutes with two compile jobs on a loaded machine, and the K_MAX = 8
+build 7 to 20 minutes. On the default build the groups take 1 to 6 minutes
+of CPU each (``back-to-back`` 74 s, ``close`` 150 s, ``iters`` 181 s,
+``every-size`` 289 s, ``sizes`` 290 s, ``deflate`` 312 s), and on the
+K_MAX = 8 build a few seconds.
+
 Top-level testbench
 -------------------
 
