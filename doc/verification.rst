@@ -281,10 +281,11 @@ tree step of every level must have rotated in at least one job
 (``msv_model_dc_rotations``).
 
 The close-pole cases come from a graded path. The torn poles are all near
-zero, and the coupling that a level-l merge sees is about 2^(21 l) times
+zero, and the coupling that a level-l merge sees is about 2^21 times
 that of level l − 1. The child spectra of every merge then lie inside its
-close-pole tolerance (2^-20 of the largest coupling term), so each merge
-collapses its runs of close poles over all its tree steps. At K = 32 this
+close-pole tolerance, which scales with 2^-20 of the merge's own coupling,
+so each merge collapses its runs of close poles over all its tree steps.
+At K = 32 this
 gives rotations at all 15 pairs of level and tree step in one job, and the
 undo of merge step 8 then runs chains of rotations that share rows.
 
