@@ -67,22 +67,15 @@ Failing tests
        of jobs on rings 1 to 3. Prefetch and export requests now carry the
        job's ring and msv_dma reports it. The tests stay on this list until
        they pass again.
-   * - ``dc-default-short-after-long``, ``dc-k8-short-after-long``
-     - Data corruption in the D&C stage. A K = 1 job can reach the stage
+   * - ``dc-default-short-after-long``
+     - Data corruption in the D&C stage, fixed in the RTL but not yet
+       confirmed on the default build. A K = 1 job can reach the stage
        ``lat_hh(1)`` = 4 cycles after the previous job, which the schedule
-       allows, while the other engine is still copying the earlier job's
-       T (K + 6 cycles). Both engines then read the T buffer in one cycle,
-       the checker assertion on the single T port fires, and the earlier
-       job's Λ and Q_D are wrong (72 of 72 words at K = 8). It must be
-       fixed before a release.
-
-Missed targets
---------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
+       allows, while the other engine was still copying the earlier job's
+       T. Both engines then read the T buffer in one cycle and the earlier
+       job's Λ and Q_D were wrong (72 of 72 words at K = 8). The K_MAX = 8
+       test now passes. The test stays on this list until it passes on the
+       default build.
    * - Target
      - Required
      - Best figure
