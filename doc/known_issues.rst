@@ -76,6 +76,14 @@ Failing tests
        job's Λ and Q_D were wrong (72 of 72 words at K = 8). The K_MAX = 8
        test now passes. The test stays on this list until it passes on the
        default build.
+
+Missed targets
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
    * - Target
      - Required
      - Best figure
