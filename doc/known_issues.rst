@@ -63,6 +63,15 @@ Failing tests
        ``stall_b`` a job whose only export wrote no beat also posts a
        wb_time although no response arrived, which the specification does
        not define yet.
+   * - ``dc-default-short-after-long``
+     - Data corruption in the D&C stage, fixed in the RTL but not yet
+       confirmed on the default build. A K = 1 job can reach the stage
+       ``lat_hh(1)`` = 4 cycles after the previous job, which the schedule
+       allows, while the other engine was still copying the earlier job's
+       T. Both engines then read the T buffer in one cycle and the earlier
+       job's Λ and Q_D were wrong (72 of 72 words at K = 8). The K_MAX = 8
+       test now passes. The test stays on this list until it passes on the
+       default build.
 
 Missed targets
 --------------
@@ -126,12 +135,6 @@ Not built or not run
 * The top-level testbench runs only the default build. The int16 U format
   is built and checked against the model in the unit test, but no
   top-level test asks for it.
-* The D&C unit test compares against its own C reference of the listing,
-  written by the stage's designer. The reference model's D&C stage, which
-  is independent, is used by the top-level scoreboard only.
-* The new undo path of the D&C stage is reached only at tree step 0 in the
-  K_MAX = 8 unit test. No test forces close-pole rotations at higher tree
-  steps.
 * No test makes a read and a write error arrive in the same cycle (the
   write is reported and the read dropped), and the AXI memory models
   interleave the two read IDs only at burst boundaries.
@@ -169,7 +172,8 @@ and ``make mutants`` runs them all in CI.
      - M02 (eligibility window boundary), M03 (lead check in the what-if
        fit), M08 (record slot full out of reset, whose new check fails on
        the mutated default build but whose runner rerun timed out), M22
-       (undecided on the default build); reasons in
+       (extra Q RAM reads in the merge multiply, not seen by any group of
+       the K_MAX = 8 D&C test and not run on the default build); reasons in
        ``dv/mutants/known_survivors.txt``
 
 A surviving row that is not listed fails ``make mutants``.
