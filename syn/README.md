@@ -89,7 +89,7 @@ the unit was synthesized:
 |---|---|---|
 | msv_hh (msv_hh_store) | 2 job banks × 32 lane banks of 17 × 64 | 128 × `fakeregfile_32x46` |
 | msv_reflstore | 4 slots of 1,024 × 64 | 32 × `fakeregfile_128x64` |
-| msv_back (msv_back_store) | 32 lane banks of 32 × 64 | 64 × `fakeregfile_32x46` (from the wrapper rules, not synthesized) |
+| msv_back (msv_back_store) | 32 lane banks of 32 × 64 | 64 × `fakeregfile_32x46` |
 | msv_chbuf | 8 granules × 4 parts of 32 × 256 | 32 × `fakeram7_64x256` |
 | msv_xbuf (U export) | 2 banks × 4 lanes of 1,024 × 64 | 64 × `fakeregfile_128x64` |
 | msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 64 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` (from the wrapper rules, not synthesized) |
@@ -140,6 +140,7 @@ BC the fast one. The target is positive setup slack at both corners at
 | msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 |
 | msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
 | msv_back_lane (one of 32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 |
+| msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 |
 
 msv_hh_store was synthesized with the speed ABC script (`make synth
 UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
@@ -172,8 +173,8 @@ the Liberty files once per lane.
 
 The paths of those units are therefore timed only where a part was
 synthesized alone: the Householder lane, the Householder store, the
-reflector store, the back lane and the sort network above, and the FP
-operators. Two paths seen by reading
+reflector store, the back lane, the back lane store and the sort network
+above, and the FP operators. Two paths seen by reading
 remain unmeasured. msv_hh drives `hh_dc_wr_data` through a 32:1 select of
 its lanes' outputs, which is a registered operator output, five levels of
 2:1 selection and the port, so we expect it to fit with room, and the D&C
