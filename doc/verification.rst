@@ -124,8 +124,8 @@ Checks of the model
 
 ``make model-test`` runs the first four checks below.
 ``make model-test-dc-bounds`` and ``make accuracy`` are separate targets,
-and ``make model-test-dc-probe`` is kept out of the regression because it
-fails on the known issue below. Each prints its figures and a final
+and ``make model-test-dc-probe`` is a separate regression entry because it
+runs for several minutes. Each prints its figures and a final
 ``N passed, M failed`` line, and exits non-zero on any failure.
 
 .. list-table::
@@ -236,26 +236,14 @@ random, zero and saturated channels.
 Known issues
 ------------
 
-``make model-test-dc-probe`` fails 24 of its 120,001 T matrices at
-iters = 10, with a worst ‖T Q_D − Q_D Λ‖_F / ‖T‖_F of 1.0e-2, while Q_D
-stays orthonormal to 1e-6. Every failing matrix is within the bound at
-iters = 15. The cause is a root that lies very close to its own pole
-because its weight is tiny against the gap to the next pole. The
-iteration starts at the middle of the interval, and the step
-``tn = add(tau, eta)`` then rounds to zero or to just below the bracket,
-so it is rejected and the lane bisects, halving tau once an iteration.
-The first step is accepted only when one ulp of tau has come down to about
-the size of the root, which can take more than ten iterations. In the
-directed K = 14 case a level 3 root 2.6e-5 above its pole, with a weight
-of 5e-5 and a gap of 5e6, bisects 11 times before its first accepted step.
-
-The model gives the same bits as the NumPy rendering of the listing on all
-24 matrices, so this is a property of the listing. The 2,000 graded
-channels of the same target stay below 5e-6 (‖BV − VΛ‖_F / ‖B‖_F), so T
-matrices of this kind seem to be rare from real channels, but nothing in
-the listing bounds them. We expect that starting the iteration nearer the
-pole, or taking the step from the origin rather than from tau, would avoid
-the bisections, but neither has been tried.
+``make model-test-dc-probe`` used to fail 24 of its 120,001 T matrices at
+iters = 10 (worst ‖T Q_D − Q_D Λ‖_F / ‖T‖_F of 1.0e-2), on roots that lie
+very close to their own pole. The step ``tn = add(tau, eta)`` rounded to
+zero or past the pole there, and the lane bisected once an iteration. The
+listing now scales tau by 2^-12 in that case (Stage 3 operations, merge
+step 5), and the probe passes with a worst residual of 3.6e-5. The
+margin to 1e-4 is still only a factor of three on the random family, so
+the probe stays in the regression.
 
 Top-level testbench
 -------------------
@@ -268,6 +256,12 @@ descriptors into the memory model, rings the doorbell over APB, and lets
 the firmware helpers collect the completion records. The scoreboard then
 checks each record and the exports in memory against the reference model.
 
+The same sources build against every shipped build. The build's limits
+come from ``msv_pkg`` (M_MAX, K_MAX, LANES), the reference model is set to
+them with ``msv_model_set_build`` before the first job, and the schedule
+comes from ``msv_sched_pkg`` of that build, so nothing in the testbench
+lists the builds or their sizes. Each build gets its own testbench binary.
+
 .. list-table::
    :header-rows: 1
 
@@ -276,9 +270,12 @@ checks each record and the exports in memory against the reference model.
    * - ``msv_tb_axi_memory``
      - AXI4 slave with a sparse byte memory. Random ready and valid on every
        channel, random read and write latencies, interleaving of read data
-       of different IDs, slow address ranges and SLVERR or DECERR by address
-       range. Responses of one ID stay in order. It checks the master
-       against the AXI rules of the interface specification.
+       of different IDs beat by beat, slow address ranges and SLVERR or
+       DECERR by address range. It can hold an error read beat and an error
+       write response until both are due and return them in one cycle.
+       Responses of one ID stay in order. It logs every error response the
+       master accepts, and checks the master against the AXI rules of the
+       interface specification.
    * - ``msv_tb_apb_driver``
      - APB4 master with random idle cycles, random PSTRB and PPROT (the
        block ignores both) and a check that every access completes without
@@ -298,8 +295,9 @@ checks each record and the exports in memory against the reference model.
        drain bound. Tests use it to place releases at the earliest
        admissible cycle and to predict which jobs are rejected.
    * - ``msv_tb_scoreboard``
-     - Runs ``msv_model_job`` for every job when it is posted and checks
-       every record field, the exports bit for bit and the per-ring order.
+     - Runs ``msv_model_job`` for every job when it is posted, in the job's
+       own U format, and checks every record field, the exports bit for bit
+       and the per-ring order.
    * - ``msv_tb_env``
      - Reset, configuration, the cycle watchdog and the end-of-test checks
        of the RC counters.
@@ -322,6 +320,24 @@ release_time plus the deadline, WRITE_BUS_ERROR exactly when one of its
 export bursts got an error response, and rank and ndefl from the model.
 A job that did not run must have zero times, rank and ndefl, and must
 not have written any export byte.
+
+For U in the int16 format the scoreboard expects the shift of column t as a
+signed byte at ``u_addr + t`` and sample m of column t as a 32-bit word at
+``u_addr + 32 + u_stride × t + 4 × m``, both from the model, which returns
+the int16 parts and the shifts. The shift bytes of columns at or above T and
+the upper half of the last word of a column of odd M are zero in the U
+builder listing, but the interface does not say that they are written, so
+they are open to writes that must be zero. The firmware places such a job
+with ``u_stride`` from 4 × M rounded up to 32 bytes, plus 0 or 32.
+
+Tests that post jobs on several rings must respect the priority rule: a
+candidate is rejected when a head of a higher-priority ring would not be
+admissible as the next admission. The admission is sequence-dependent
+(engines and export banks alternate), so a head that fits after every job
+released before it may still fail right after a lower-priority candidate.
+The tests' ``place_rings`` keeps a copy of the schedule after every
+admission and places each job where it is admissible in order and in the
+copy left by each lower-priority job admitted while it waited as a head.
 
 The generated C++ of the full design is large, so it is compiled with low
 optimization and with Verilator already exited, to bound the memory of the
@@ -350,7 +366,13 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
      - Runs ``dv/tb/regression.list`` in parallel and lists the cover
        points of the test plan that no test hit
    * - ``make tb-latency``
-     - The latency test at the requirements' counts, 2,000 random and 200
-       degenerate channels for each of the two shapes
+     - The latency test at the requirements' counts on the default build,
+       2,000 random and 200 degenerate channels for each of the two
+       shapes, split into ``TB_LATENCY_PARTS`` runs per shape (8 by
+       default, seeds 101 to 108 and 201 to 208) that run ``TB_JOBS`` at a
+       time. ``dv/tb/latency_summary.sh`` joins the closing lines of the
+       parts and passes only when every job ran and the smallest and the
+       largest latency over all parts both equal the table value. It is
+       not part of CI.
    * - ``make tb-lint``
      - Verible lint of the testbench sources
