@@ -102,13 +102,14 @@ Not built or not run
 --------------------
 
 * msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
-  whole, the flattened run of msv_gram did not finish, and neither has the flattened design at any build
-  (``make synth-top``). From one Householder lane (72,015 cells, 1.3 GB in
-  Yosys), a flattened run of a stage with 32 lanes of FP operators is
-  estimated at well over 5 GB and more than an hour. The other units,
-  one Householder lane, one back lane, the Householder and reflector stores
-  and the sort network of msv_back were synthesized alone and meet 3 ns at both corners
-  on the synthesized netlist (Synthesis, section Units of the default build).
+  whole, the flattened run of msv_gram did not finish, and the flattened
+  design has not been synthesized at any build (``make synth-top``). From
+  one Householder lane (72,015 cells, 1.3 GB in Yosys), a flattened run of a
+  stage with 32 lanes of FP operators is estimated at well over 5 GB and
+  more than an hour. The other units, one Householder lane, one back lane,
+  the Householder, back and reflector stores and the sort network of
+  msv_back were synthesized alone and meet 3 ns at both corners on the
+  synthesized netlist (Synthesis, section Units of the default build).
   ``make pnr`` and the gate-level check from X in Icarus have not been run.
 * Timing risks seen by reading, not measured: the D&C lanes have one-cycle
   32-way selects, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 select
