@@ -126,7 +126,9 @@ Measured with `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, the
 settings of `make synth-units`, one unit at a time. Slack is in ps,
 area in µm² from the Yosys report including macros. WC is the slow corner and
 BC the fast one. The target is positive setup slack at both corners at
-3,000 ps.
+3,000 ps. The figures are for the RTL of commit 7fc9d0b, and the units
+changed since then (msv_cmd, msv_dma and the D&C stage) have not
+been run again.
 
 | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
