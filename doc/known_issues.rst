@@ -106,8 +106,8 @@ Not built or not run
   design has not been synthesized at any build (``make synth-top``). From
   one Householder lane (72,015 cells, 1.3 GB in Yosys), a flattened run of a
   stage with 32 lanes of FP operators is estimated at well over 5 GB and
-  more than an hour. The other units, one Householder lane, one back lane,
-  the Householder, back and reflector stores and the sort network of
+  more than an hour. The other units, one Gram lane, one Householder lane,
+  one back lane, the Householder, back and reflector stores and the sort network of
   msv_back were synthesized alone and meet 3 ns at both corners on the
   synthesized netlist (Synthesis, section Units of the default build).
   ``make pnr`` and the gate-level check from X in Icarus have not been run.

@@ -137,6 +137,7 @@ been run again.
 | msv_dma | 57,623 | 8,197 | 0 | 1336.0 | 41.6 | 2038.5 | 34.7 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 |
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
+| msv_gram_lane (one of 64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 |
 | msv_hh_store | 82,464 | 19,843 | 128 | 1951.5 | -20.0 | 2317.5 | -20.0 |
 | msv_hh_lane (one of 32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 |
 | msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 |
@@ -174,9 +175,9 @@ slang front end makes every lane instance its own module and ABC then reads
 the Liberty files once per lane.
 
 The paths of those units are therefore timed only where a part was
-synthesized alone: the Householder lane, the Householder store, the
-reflector store, the back lane, the back lane store and the sort network
-above, and the FP operators. Two paths seen by reading
+synthesized alone: the Gram lane, the Householder lane, the Householder
+store, the reflector store, the back lane, the back lane store and the sort
+network above, and the FP operators. Two paths seen by reading
 remain unmeasured. msv_hh drives `hh_dc_wr_data` through a 32:1 select of
 its lanes' outputs, which is a registered operator output, five levels of
 2:1 selection and the port, so we expect it to fit with room, and the D&C
@@ -197,7 +198,7 @@ The blocks are taken as follows.
 | msv_chbuf, msv_hh_store | 74,907 and 82,464 | whole at K_MAX 8, where rows and rotates are a quarter as wide |
 | msv_dma | 57,623 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
 | msv_cmd | 126,738 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs, msv_cmd_time |
-| msv_gram | not measured | unit by unit: msv_gram_lane whole, the rest of the stage at K_MAX 8 |
+| msv_gram | about 1.2 million (64 lanes of 19,351) | unit by unit: msv_gram_lane whole at the default build, and the FP conversion operators |
 | msv_hh, msv_back, msv_ubuild, msv_dc_engine | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, msv_ubuild_tree, msv_ubuild_pack, msv_dc_seq, msv_dc_outbank, and the lanes through their FP operators, because one lane (msv_hh_lane 72,015 cells, msv_back_lane 57,569) is already past 40,000 |
 
 The memory-dominated blocks are placed with `CORE_UTILIZATION=5` or so, or the
