@@ -107,9 +107,10 @@ Not built or not run
   one Householder lane (72,015 cells, 1.3 GB in Yosys), a flattened run of a
   stage with 32 lanes of FP operators is estimated at well over 5 GB and
   more than an hour. The other units, one Gram lane, one Householder lane,
-  one back lane, the Householder, back and reflector stores and the sort network of
-  msv_back were synthesized alone and meet 3 ns at both corners on the
-  synthesized netlist (Synthesis, section Units of the default build).
+  one back lane, the Householder, back and reflector stores and the sort
+  network of msv_back were synthesized alone and meet 3 ns at both corners
+  on the synthesized netlist (Synthesis, section Units of the default
+  build).
   ``make pnr`` and the gate-level check from X in Icarus have not been run.
 * Timing risks seen by reading, not measured: the D&C lanes have one-cycle
   32-way selects, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 select
