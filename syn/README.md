@@ -139,6 +139,7 @@ been run again.
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
 | msv_gram_lane (one of 64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 |
 | msv_hh_store | 82,464 | 19,843 | 128 | 1951.5 | -20.0 | 2317.5 | -20.0 |
+| msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 11.1 | 1878.8 | 20.0 |
 | msv_hh_lane (one of 32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 |
 | msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 |
 | msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
@@ -175,8 +176,8 @@ slang front end makes every lane instance its own module and ABC then reads
 the Liberty files once per lane.
 
 The paths of those units are therefore timed only where a part was
-synthesized alone: the Gram lane, the Householder lane, the Householder
-store, the reflector store, the back lane, the back lane store and the sort
+synthesized alone: the Gram lane, the Householder lane and scalar chain, the
+Householder store, the reflector store, the back lane, the back lane store and the sort
 network above, and the FP operators. Two paths seen by reading
 remain unmeasured. msv_hh drives `hh_dc_wr_data` through a 32:1 select of
 its lanes' outputs, which is a registered operator output, five levels of
