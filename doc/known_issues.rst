@@ -102,7 +102,8 @@ Not built or not run
 --------------------
 
 * msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
-  whole, the flattened run of msv_gram did not finish, and the flattened
+  whole, the flattened run of msv_gram ended when ABC was killed at
+  13.3 GB, and the flattened
   design has not been synthesized at any build (``make synth-top``). From
   one Householder lane (72,015 cells, 1.3 GB in Yosys), a flattened run of a
   stage with 32 lanes of FP operators is estimated at well over 5 GB and

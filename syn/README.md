@@ -165,7 +165,9 @@ synthesized netlist.
 
 msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
 whole, and neither has the flattened design at any build (`make synth-top`).
-The flattened run of msv_gram did not finish in the time available.
+The flattened run of msv_gram (about 1.2 million cells) ended after 98
+minutes when ABC was killed (status 9) at a peak of 13.3 GB, so it belongs
+under a memory lock and needs a machine of its own.
 Each of these units has a lane per layer with its own FP operators. One
 Householder lane alone is 72,015 cells and took 1.3 GB and 13 minutes in
 Yosys on a shared machine, so we estimate msv_hh at about 2.3 million cells,
