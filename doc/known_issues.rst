@@ -103,8 +103,8 @@ Not built or not run
 
 * msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
   whole, the flattened run of msv_gram ended when ABC was killed at
-  13.3 GB, and the flattened
-  design has not been synthesized at any build (``make synth-top``). From
+  13.3 GB, and the flattened design has not been synthesized at any build
+  (``make synth-top``). From
   one Householder lane (72,015 cells, 1.3 GB in Yosys), a flattened run of a
   stage with 32 lanes of FP operators is estimated at well over 5 GB and
   more than an hour. The other units, one Gram lane, one Householder lane,
