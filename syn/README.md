@@ -89,7 +89,7 @@ the unit was synthesized:
 |---|---|---|
 | msv_hh (msv_hh_store) | 2 job banks × 32 lane banks of 17 × 64 | 128 × `fakeregfile_32x46` |
 | msv_reflstore | 4 slots of 1,024 × 64 | 32 × `fakeregfile_128x64` |
-| msv_back (msv_back_store) | 32 lane banks of 32 × 64 | 64 × `fakeregfile_32x46` (from the wrapper rules, not synthesized) |
+| msv_back (msv_back_store) | 32 lane banks of 32 × 64 | 64 × `fakeregfile_32x46` |
 | msv_chbuf | 8 granules × 4 parts of 32 × 256 | 32 × `fakeram7_64x256` |
 | msv_xbuf (U export) | 2 banks × 4 lanes of 1,024 × 64 | 64 × `fakeregfile_128x64` |
 | msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 64 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` (from the wrapper rules, not synthesized) |
@@ -126,7 +126,9 @@ Measured with `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, the
 settings of `make synth-units`, one unit at a time. Slack is in ps,
 area in µm² from the Yosys report including macros. WC is the slow corner and
 BC the fast one. The target is positive setup slack at both corners at
-3,000 ps.
+3,000 ps. The figures are for the RTL of commit 7fc9d0b, and the units
+changed since then (msv_cmd, msv_dma and the D&C stage) have not
+been run again.
 
 | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
@@ -135,11 +137,14 @@ BC the fast one. The target is positive setup slack at both corners at
 | msv_dma | 57,623 | 8,197 | 0 | 1336.0 | 41.6 | 2038.5 | 34.7 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 |
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
+| msv_gram_lane (one of 64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 |
 | msv_hh_store | 82,464 | 19,843 | 128 | 1951.5 | -20.0 | 2317.5 | -20.0 |
+| msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 11.1 | 1878.8 | 20.0 |
 | msv_hh_lane (one of 32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 |
 | msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 |
 | msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
 | msv_back_lane (one of 32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 |
+| msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 |
 
 msv_hh_store was synthesized with the speed ABC script (`make synth
 UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
@@ -160,7 +165,9 @@ synthesized netlist.
 
 msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
 whole, and neither has the flattened design at any build (`make synth-top`).
-The flattened run of msv_gram did not finish in the time available.
+The flattened run of msv_gram (about 1.2 million cells) ended after 98
+minutes when ABC was killed (status 9) at a peak of 13.3 GB, so it belongs
+under a memory lock and needs a machine of its own.
 Each of these units has a lane per layer with its own FP operators. One
 Householder lane alone is 72,015 cells and took 1.3 GB and 13 minutes in
 Yosys on a shared machine, so we estimate msv_hh at about 2.3 million cells,
@@ -171,9 +178,9 @@ slang front end makes every lane instance its own module and ABC then reads
 the Liberty files once per lane.
 
 The paths of those units are therefore timed only where a part was
-synthesized alone: the Householder lane, the Householder store, the
-reflector store, the back lane and the sort network above, and the FP
-operators. Two paths seen by reading
+synthesized alone: the Gram lane, the Householder lane and scalar chain, the
+Householder store, the reflector store, the back lane, the back lane store and the sort
+network above, and the FP operators. Two paths seen by reading
 remain unmeasured. msv_hh drives `hh_dc_wr_data` through a 32:1 select of
 its lanes' outputs, which is a registered operator output, five levels of
 2:1 selection and the port, so we expect it to fit with room, and the D&C
@@ -194,7 +201,7 @@ The blocks are taken as follows.
 | msv_chbuf, msv_hh_store | 74,907 and 82,464 | whole at K_MAX 8, where rows and rotates are a quarter as wide |
 | msv_dma | 57,623 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
 | msv_cmd | 126,738 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs, msv_cmd_time |
-| msv_gram | not measured | unit by unit: msv_gram_lane whole, the rest of the stage at K_MAX 8 |
+| msv_gram | about 1.2 million (64 lanes of 19,351) | unit by unit: msv_gram_lane whole at the default build, and the FP conversion operators |
 | msv_hh, msv_back, msv_ubuild, msv_dc_engine | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, msv_ubuild_tree, msv_ubuild_pack, msv_dc_seq, msv_dc_outbank, and the lanes through their FP operators, because one lane (msv_hh_lane 72,015 cells, msv_back_lane 57,569) is already past 40,000 |
 
 The memory-dominated blocks are placed with `CORE_UTILIZATION=5` or so, or the
