@@ -44,10 +44,9 @@ Failing tests
        32 int16 samples, 16 V words, 4 Gram words). The specification
        allows missing words with WRITE_OVERRUN only. It must be fixed before
        a release.
-   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``
+   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_w/2``, ``tb/k8/stall_b/1``
      - Records carry WRITE_OVERRUN although every export word was written
-       and is exact, when only AWREADY or only the write responses are
-       slow. The tests require WRITE_OVERRUN exactly when words are
+       and is exact, when only one write channel is slow. The tests require WRITE_OVERRUN exactly when words are
        missing. The specification does not yet say whether an export that
        waits only for address acceptance or for responses past its
        reservation counts as overrun. In ``stall_b`` a job whose only

@@ -192,13 +192,15 @@ and ``make tb-run TEST=<name> SEED=<n>`` runs one test.
        ``outcome_input_bus_error``, ``flag_write_bus_error``
      - 
    * - ``overrun_gram``, ``overrun_sigma_v``, ``overrun_u``, ``overrun_u_int16``
-     - Six jobs that request one export kind only (Gram at K = K_MAX, Σ and
-       V at K = T = K_MAX, U in FP32 or int16 at M = M_MAX, K = T = 4), at
-       the earliest releases, with WRITE_ALLOW 0 and W ready 4% of the
-       time. A job's export overruns its bank while the producer of the job
-       two places later starts writing that bank in the cycle the
-       reservation ends, and at least one such hand-over must overrun.
-       Every export is checked against its marker (see below).
+     - Six jobs that request one export kind only (Gram and Σ with V at
+       M = M_MAX/4, K = T = K_MAX, U in FP32 or int16 at M = M_MAX/4,
+       K = T = 4), at the earliest releases. WRITE_ALLOW is set to the
+       smallest value at which the export bank, not a stage, decides the
+       release of the job two places later, so that job's producer starts
+       writing the bank in the cycle the older reservation ends. WREADY then
+       stays low after every beat long enough for a drain to take twice the
+       drain bound. At least one such hand-over must overrun. Markers
+       checked (see below).
      - ``flag_write_overrun``
      - R1
    * - ``stall_aw``, ``stall_w``, ``stall_b``
@@ -227,6 +229,15 @@ and ``make tb-run TEST=<name> SEED=<n>`` runs one test.
        with WRITE_BUS_ERROR, the reader gets INPUT_BUS_ERROR, and the
        capture registers must hold the write. Markers checked.
      - ``outcome_input_bus_error``, ``flag_write_bus_error``
+     - 
+   * - ``read_interleave``
+     - Twelve random jobs of K up to K_MAX on one ring at the earliest
+       releases, with read latencies of 2 to 20 cycles, RVALID 30% of the
+       time and a switch of ID allowed at every read beat. Descriptors return after 150 cycles and
+       ADMIT_WINDOW is PREFETCH_ALLOW + 400, so each descriptor is read
+       while the rows of the job before it are. At least one beat must
+       land between the beats of another burst, and every job must run.
+     - ``read_interleave``
      - 
    * - ``registers``
      - Reset values of every register, RW and RO behaviour, PSLVERR and

@@ -654,11 +654,47 @@ class msv_tb_test_error_same_cycle extends msv_tb_test_errors;
   endtask
 endclass
 
+// Read data of descriptor fetches and channel rows interleaved beat by beat
+class msv_tb_test_read_interleave extends msv_tb_test;
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task setup();
+    env.memory.knobs.read_interleave_percent = 100;
+    env.memory.knobs.read_latency_min = 2;
+    env.memory.knobs.read_latency_max = 20;
+    // A slow R channel keeps rows waiting, so one is ready between the descriptor beats
+    env.memory.knobs.r_valid_percent = 30;
+    // A short window takes each head shortly before its prefetch, so the next descriptor
+    // is read while the rows of the job before it are
+    env.admit_window = env.prefetch_allow + 400;
+  endtask
+
+  task body();
+    msv_tb_job jobs[$];
+    for (int i = 0; i < 12; i++) jobs.push_back(env.new_job(0, msv_pkg::K_MAX));
+    place_earliest(jobs, env.now() + env.earliest_lead() + 3000);
+
+    // Descriptors return late, so their two beats meet the channel rows of the jobs before
+    env.memory.add_slow_region(env.firmware.rings[0].dring_base,
+                               64 * env.firmware.rings[0].dring_size);
+    env.memory.slow_latency = 150;
+    env.firmware.post(jobs);
+    env.wait_records(last_finish(jobs) - env.now() + 40_000);
+    msv_tb_report::note($sformatf("%0d read beats of one burst came between beats of another",
+                                  env.memory.read_interleaves));
+    msv_tb_report::check(env.memory.read_interleaves > 0,
+                         "no interleaved read beat, the test missed its case");
+  endtask
+endclass
+
 function automatic msv_tb_test create_error_test(string name, msv_tb_env env);
   msv_tb_test_overrun overrun;
   msv_tb_test_stall stall;
   msv_tb_test_bus_error_rings bus_error_rings;
   msv_tb_test_error_same_cycle error_same_cycle;
+  msv_tb_test_read_interleave read_interleave;
   case (name)
     "overrun_gram": begin
       overrun = new(env, 0);
@@ -695,6 +731,10 @@ function automatic msv_tb_test create_error_test(string name, msv_tb_env env);
     "error_same_cycle": begin
       error_same_cycle = new(env);
       return error_same_cycle;
+    end
+    "read_interleave": begin
+      read_interleave = new(env);
+      return read_interleave;
     end
     default: return null;
   endcase
