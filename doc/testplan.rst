@@ -377,9 +377,13 @@ marker pattern, and the expected words are taken from the reference model
 export word, int16 sample and shift byte must hold either the model's value
 or its untouched marker, never a mix of the two or another job's data. A
 missing word is allowed only inside a burst that the memory failed, or in a
-job whose record carries WRITE_OVERRUN, and WRITE_OVERRUN must be set
-exactly when words outside the failed bursts are missing. A job that did
-not run must leave every marker in place.
+job whose record carries WRITE_OVERRUN. Because an export counts as being
+written until its last write response, WRITE_OVERRUN must be set when words
+outside the failed bursts are missing or when an export's last response came
+after its bank reservation ended, and must be clear when every export of the
+job had all its words and responses two or more cycles before its
+reservation ended. A response within two cycles of the end may go either
+way. A job that did not run must leave every marker in place.
 
 Requirement targets
 -------------------

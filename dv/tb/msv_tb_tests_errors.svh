@@ -246,11 +246,39 @@ class msv_tb_test_errors extends msv_tb_test;
     return null;
   endfunction
 
-  // Missing words are allowed only inside a failed burst or with WRITE_OVERRUN, and
-  // WRITE_OVERRUN is set exactly when words outside the failed bursts are missing
+  // An export counts as being written until its last write response, so WRITE_OVERRUN must
+  // be set when words are missing or a response came after the reservation end, and must be
+  // clear when every export had all its words and responses before it. Responses within two
+  // cycles of the end may go either way.
+  function int overrun_expected(msv_tb_export_ledger ledger, int missing_outside);
+    msv_tb_job job;
+    bit late;
+    bit early;
+    job = ledger.job;
+    if (missing_outside > 0) return 1;
+    late  = 0;
+    early = 1;
+    for (int kind = 0; kind < 4; kind++) begin
+      int key;
+      longint finish;
+      if (!job.out_mask[msv_tb_scoreboard::export_bit(kind)]) continue;
+      key = msv_tb_scoreboard::owner_key(job, kind);
+      finish = reservation_end(job, (kind == 0) ? 0 : (kind == 3) ? 2 : 1);
+      if (!env.memory.owner_b_count.exists(key)) begin
+        early = 0;
+        continue;
+      end
+      if (longint'(env.memory.owner_last_b_timebase[key]) > finish + 1) late = 1;
+      if (longint'(env.memory.owner_last_b_timebase[key]) > finish - 2) early = 0;
+    end
+    return late ? 1 : early ? 0 : -1;
+  endfunction
+
+  // Missing words are allowed only inside a failed burst or with WRITE_OVERRUN
   function void check_ledger(msv_tb_export_ledger ledger);
     msv_tb_job job;
     int outside;
+    int expected;
     job = ledger.job;
     if (!job.done || ledger.checked) return;
     ledger.checked = 1;
@@ -269,9 +297,10 @@ class msv_tb_test_errors extends msv_tb_test;
                          "%s: %0d export units wrong, %0d partly written; %s%s", job.describe(),
                          ledger.wrong, ledger.partial, ledger.first_problem,
                          owner_of_word(ledger)));
-    msv_tb_report::check(job.flags[FLAG_WRITE_OVERRUN] == (outside > 0), $sformatf(
-                         "%s: WRITE_OVERRUN %0d with %0d units missing outside failed bursts",
-                         job.describe(), job.flags[FLAG_WRITE_OVERRUN], outside));
+    expected = overrun_expected(ledger, outside);
+    msv_tb_report::check(expected < 0 || job.flags[FLAG_WRITE_OVERRUN] == expected, $sformatf(
+                         "%s: WRITE_OVERRUN %0d with %0d units missing outside failed bursts, expected %0d",
+                         job.describe(), job.flags[FLAG_WRITE_OVERRUN], outside, expected));
     if (job.flags[FLAG_WRITE_OVERRUN]) overruns++;
     msv_tb_report::note($sformatf(
                         "%s: flags %04b, missing GRAM %0d SIGMA %0d V %0d U %0d (%0d in failed bursts)",
