@@ -250,8 +250,8 @@ every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
    * - ``read_interleave``
      - Twelve random jobs of K up to K_MAX on one ring at the earliest
        releases, with read latencies of 2 to 20 cycles, RVALID 30% of the
-       time and a switch of ID allowed at every read beat. Descriptors return after 150 cycles and
-       ADMIT_WINDOW is PREFETCH_ALLOW + 400, so each descriptor is read
+       time and a switch of ID allowed at every read beat. Descriptors return after 150 cycles,
+       PREFETCH_ALLOW is 4,096 and ADMIT_WINDOW is PREFETCH_ALLOW + 400, so each descriptor is read
        while the rows of the job before it are. At least one beat must
        land between the beats of another burst, and every job must run.
      - ``read_interleave``

@@ -695,6 +695,9 @@ class msv_tb_test_read_interleave extends msv_tb_test;
     env.memory.knobs.read_latency_max = 20;
     // A slow R channel keeps rows waiting, so one is ready between the descriptor beats
     env.memory.knobs.r_valid_percent = 30;
+    // The slow R channel needs about 1,800 cycles for the rows of M = 128, K = 32, so the
+    // prefetch allowance is raised to avoid LATE_INPUT
+    env.prefetch_allow = 4096;
     // A short window takes each head shortly before its prefetch, so the next descriptor
     // is read while the rows of the job before it are
     env.admit_window = env.prefetch_allow + 400;
