@@ -62,6 +62,15 @@ Failing tests
        ``stall_b`` a job whose only export wrote no beat also posts a
        wb_time although no response arrived, which the specification does
        not define yet.
+   * - ``tb/default/overrun_*/1``, ``tb/default/stall_aw/1``,
+       ``tb/default/stall_b/1``, ``tb/default/bus_error_rings/1``,
+       ``tb/default/error_same_cycle/1``, ``tb/default/read_interleave/1``
+     - These failed on the default build with the faults of the K_MAX 8
+       rows above, before the overrun and bus error fixes and the current
+       WRITE_OVERRUN rule. ``read_interleave`` got LATE_INPUT because its
+       slow R channel needed more than PREFETCH_ALLOW, which the test now
+       raises. None has been rerun on the default build since, because the
+       build did not get its turn in time. ``stall_w`` passed there.
    * - ``tb/k8/bus_error_rings/1``, ``tb/k8/error_same_cycle/1``
      - BUSERR_INFO reported ring 0 for channel read and export write errors
        of jobs on rings 1 to 3. Prefetch and export requests now carry the
