@@ -43,39 +43,22 @@ Failing tests
        job 3's export request closer to job 1's abort. A tracker is now
        released only by a response of the job it tracks. The test stays on
        this list until it passes on the default build.
-   * - ``tb/k8/overrun_gram/1``, ``tb/k8/overrun_sigma_v/1``,
-       ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``
-     - Data corruption under slow memory, for every export kind, with the
-       same cause as ``slow_writes`` and the same fix. When an export
-       overran its bank while the producer of the job two places later
-       started writing that bank, the older export wrote words of the newer
-       job (job 2 held job 4's words: 36 of 128 FP32 U words, 32 int16
-       samples, 16 V words, 4 Gram words). The tests stay on this list until
-       they pass again.
-   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``
-     - Records carry WRITE_OVERRUN although every export word was written
-       and is exact, when only AWREADY or only the write responses are
-       slow. The tests require WRITE_OVERRUN exactly when words are
-       missing, but the specification (Exports) counts an export as being
-       written until its last write response, so the flag can come with
-       complete data. The tests or the specification must change. In
-       ``stall_b`` a job whose only export wrote no beat also posts a
-       wb_time although no response arrived, which the specification does
-       not define yet.
+   * - ``tb/k8/overrun_gram/1``, ``tb/k8/stall_b/1``
+     - A job whose only export overran before issuing any beat posts a
+       wb_time although no write response arrived. The specification
+       defines wb_time only by the last export response. The other overrun,
+       stall, bus error and same-cycle tests pass on the K_MAX 8 build since
+       the overrun and ring fixes.
    * - ``tb/default/overrun_*/1``, ``tb/default/stall_aw/1``,
        ``tb/default/stall_b/1``, ``tb/default/bus_error_rings/1``,
        ``tb/default/error_same_cycle/1``, ``tb/default/read_interleave/1``
-     - These failed on the default build with the faults of the K_MAX 8
-       rows above, before the overrun and bus error fixes and the current
-       WRITE_OVERRUN rule. ``read_interleave`` got LATE_INPUT because its
+     - These failed on the default build before the overrun and bus error
+       fixes and the current WRITE_OVERRUN rule: overrun exports held words
+       of the job two places later, BUSERR_INFO gave ring 0 for rings 1 to
+       3, and WRITE_OVERRUN came with complete data. ``read_interleave`` got LATE_INPUT because its
        slow R channel needed more than PREFETCH_ALLOW, which the test now
        raises. None has been rerun on the default build since, because the
        build did not get its turn in time. ``stall_w`` passed there.
-   * - ``tb/k8/bus_error_rings/1``, ``tb/k8/error_same_cycle/1``
-     - BUSERR_INFO reported ring 0 for channel read and export write errors
-       of jobs on rings 1 to 3. Prefetch and export requests now carry the
-       job's ring and msv_dma reports it. The tests stay on this list until
-       they pass again.
 
 Missed targets
 --------------
