@@ -43,7 +43,7 @@ Failing tests
        job 3's export request closer to job 1's abort. A tracker is now
        released only by a response of the job it tracks. The test stays on
        this list until it passes on the default build.
-   * - ``tb/k8/overrun_gram/1``, ``tb/k8/stall_b/1``
+   * - ``tb/k8/overrun_gram/1``
      - A job whose only export overran before issuing any beat posts a
        wb_time although no write response arrived. The specification
        defines wb_time only by the last export response. The other overrun,
