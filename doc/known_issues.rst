@@ -41,28 +41,24 @@ Failing tests
        its reservation and kept reading the bank while job 5's U builder
        rewrote it. The faster U builder made this visible, because it brings
        job 3's export request closer to job 1's abort. A tracker is now
-       released only by a response of the job it tracks. The same test
-       passes on the K_MAX 8 build (``tb/k8/slow_writes/1``). It stays on
-       this list until it passes on the default build, which has not been
-       rerun since the fix.
+       released only by a response of the job it tracks. The test stays on
+       this list until it passes on the default build.
    * - ``tb/k8/overrun_gram/1``
-     - Fails only on the two points of ``stall_aw`` and ``stall_b`` below
-       (WRITE_OVERRUN on job 0 with every Gram word written, and a wb_time
-       for job 5, whose Gram export wrote no beat). Before the msv_cmd fix
-       described under ``slow_writes`` it also found words of the job two
-       places later in an overrun export, for every export kind. With the
-       fix, ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``,
-       ``tb/k8/overrun_sigma_v/1`` and ``tb/k8/slow_writes/1`` pass.
-   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``, ``tb/k8/stall_w/2``
-     - Records carry WRITE_OVERRUN although every export word was written
-       and is exact, when only AWREADY, only WREADY or only the write
-       responses are slow. The tests require WRITE_OVERRUN exactly when words are
-       missing, but the specification (Exports) counts an export as being
-       written until its last write response, so the flag can come with
-       complete data. The tests or the specification must change. In
-       ``stall_b`` a job whose only export wrote no beat also posts a
-       wb_time although no response arrived, which the specification does
-       not define yet.
+     - A job whose only export overran before issuing any beat posts a
+       wb_time although no write response arrived. The specification
+       defines wb_time only by the last export response. The other overrun,
+       stall, bus error and same-cycle tests pass on the K_MAX 8 build since
+       the overrun and ring fixes.
+   * - ``tb/default/overrun_*/1``, ``tb/default/stall_aw/1``,
+       ``tb/default/stall_b/1``, ``tb/default/bus_error_rings/1``,
+       ``tb/default/error_same_cycle/1``, ``tb/default/read_interleave/1``
+     - These failed on the default build before the overrun and bus error
+       fixes and the current WRITE_OVERRUN rule: overrun exports held words
+       of the job two places later, BUSERR_INFO gave ring 0 for rings 1 to
+       3, and WRITE_OVERRUN came with complete data. ``read_interleave`` got LATE_INPUT because its
+       slow R channel needed more than PREFETCH_ALLOW, which the test now
+       raises. None has been rerun on the default build since, because the
+       build did not get its turn in time. ``stall_w`` passed there.
    * - ``dc-default-short-after-long``
      - Data corruption in the D&C stage, fixed in the RTL but not yet
        confirmed on the default build. A K = 1 job can reach the stage

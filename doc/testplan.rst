@@ -209,13 +209,15 @@ every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
        ``outcome_input_bus_error``, ``flag_write_bus_error``
      - 
    * - ``overrun_gram``, ``overrun_sigma_v``, ``overrun_u``, ``overrun_u_int16``
-     - Six jobs that request one export kind only (Gram at K = K_MAX, Σ and
-       V at K = T = K_MAX, U in FP32 or int16 at M = M_MAX, K = T = 4), at
-       the earliest releases, with WRITE_ALLOW 0 and W ready 4% of the
-       time. A job's export overruns its bank while the producer of the job
-       two places later starts writing that bank in the cycle the
-       reservation ends, and at least one such hand-over must overrun.
-       Every export is checked against its marker (see below).
+     - Six jobs that request one export kind only (Gram and Σ with V at
+       M = M_MAX/4, K = T = K_MAX, U in FP32 or int16 at M = M_MAX/4,
+       K = T = 4), at the earliest releases. WRITE_ALLOW is set to the
+       smallest value at which the export bank, not a stage, decides the
+       release of the job two places later, so that job's producer starts
+       writing the bank in the cycle the older reservation ends. WREADY then
+       stays low after every beat long enough for a drain to take twice the
+       drain bound. At least one such hand-over must overrun. Markers
+       checked (see below).
      - ``flag_write_overrun``
      - R1
    * - ``stall_aw``, ``stall_w``, ``stall_b``
@@ -244,6 +246,15 @@ every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
        with WRITE_BUS_ERROR, the reader gets INPUT_BUS_ERROR, and the
        capture registers must hold the write. Markers checked.
      - ``outcome_input_bus_error``, ``flag_write_bus_error``
+     - 
+   * - ``read_interleave``
+     - Twelve random jobs of K up to K_MAX on one ring at the earliest
+       releases, with read latencies of 2 to 20 cycles, RVALID 30% of the
+       time and a switch of ID allowed at every read beat. Descriptors return after 150 cycles,
+       PREFETCH_ALLOW is 4,096 and ADMIT_WINDOW is PREFETCH_ALLOW + 400, so each descriptor is read
+       while the rows of the job before it are. At least one beat must
+       land between the beats of another burst, and every job must run.
+     - ``read_interleave``
      - 
    * - ``registers``
      - Reset values of every register, RW and RO behaviour, PSLVERR and
@@ -366,9 +377,13 @@ marker pattern, and the expected words are taken from the reference model
 export word, int16 sample and shift byte must hold either the model's value
 or its untouched marker, never a mix of the two or another job's data. A
 missing word is allowed only inside a burst that the memory failed, or in a
-job whose record carries WRITE_OVERRUN, and WRITE_OVERRUN must be set
-exactly when words outside the failed bursts are missing. A job that did
-not run must leave every marker in place.
+job whose record carries WRITE_OVERRUN. Because an export counts as being
+written until its last write response, WRITE_OVERRUN must be set when words
+outside the failed bursts are missing or when an export's last response came
+after its bank reservation ended, and must be clear when every export of the
+job had all its words and responses two or more cycles before its
+reservation ended. A response within two cycles of the end may go either
+way. A job that did not run must leave every marker in place.
 
 D&C unit test
 -------------

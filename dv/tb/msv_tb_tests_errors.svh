@@ -246,11 +246,39 @@ class msv_tb_test_errors extends msv_tb_test;
     return null;
   endfunction
 
-  // Missing words are allowed only inside a failed burst or with WRITE_OVERRUN, and
-  // WRITE_OVERRUN is set exactly when words outside the failed bursts are missing
+  // An export counts as being written until its last write response, so WRITE_OVERRUN must
+  // be set when words are missing or a response came after the reservation end, and must be
+  // clear when every export had all its words and responses before it. Responses within two
+  // cycles of the end may go either way.
+  function int overrun_expected(msv_tb_export_ledger ledger, int missing_outside);
+    msv_tb_job job;
+    bit late;
+    bit early;
+    job = ledger.job;
+    if (missing_outside > 0) return 1;
+    late  = 0;
+    early = 1;
+    for (int kind = 0; kind < 4; kind++) begin
+      int key;
+      longint finish;
+      if (!job.out_mask[msv_tb_scoreboard::export_bit(kind)]) continue;
+      key = msv_tb_scoreboard::owner_key(job, kind);
+      finish = reservation_end(job, (kind == 0) ? 0 : (kind == 3) ? 2 : 1);
+      if (!env.memory.owner_b_count.exists(key)) begin
+        early = 0;
+        continue;
+      end
+      if (longint'(env.memory.owner_last_b_timebase[key]) > finish + 1) late = 1;
+      if (longint'(env.memory.owner_last_b_timebase[key]) > finish - 2) early = 0;
+    end
+    return late ? 1 : early ? 0 : -1;
+  endfunction
+
+  // Missing words are allowed only inside a failed burst or with WRITE_OVERRUN
   function void check_ledger(msv_tb_export_ledger ledger);
     msv_tb_job job;
     int outside;
+    int expected;
     job = ledger.job;
     if (!job.done || ledger.checked) return;
     ledger.checked = 1;
@@ -269,9 +297,10 @@ class msv_tb_test_errors extends msv_tb_test;
                          "%s: %0d export units wrong, %0d partly written; %s%s", job.describe(),
                          ledger.wrong, ledger.partial, ledger.first_problem,
                          owner_of_word(ledger)));
-    msv_tb_report::check(job.flags[FLAG_WRITE_OVERRUN] == (outside > 0), $sformatf(
-                         "%s: WRITE_OVERRUN %0d with %0d units missing outside failed bursts",
-                         job.describe(), job.flags[FLAG_WRITE_OVERRUN], outside));
+    expected = overrun_expected(ledger, outside);
+    msv_tb_report::check(expected < 0 || job.flags[FLAG_WRITE_OVERRUN] == expected, $sformatf(
+                         "%s: WRITE_OVERRUN %0d with %0d units missing outside failed bursts, expected %0d",
+                         job.describe(), job.flags[FLAG_WRITE_OVERRUN], outside, expected));
     if (job.flags[FLAG_WRITE_OVERRUN]) overruns++;
     msv_tb_report::note($sformatf(
                         "%s: flags %04b, missing GRAM %0d SIGMA %0d V %0d U %0d (%0d in failed bursts)",
@@ -654,11 +683,50 @@ class msv_tb_test_error_same_cycle extends msv_tb_test_errors;
   endtask
 endclass
 
+// Read data of descriptor fetches and channel rows interleaved beat by beat
+class msv_tb_test_read_interleave extends msv_tb_test;
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task setup();
+    env.memory.knobs.read_interleave_percent = 100;
+    env.memory.knobs.read_latency_min = 2;
+    env.memory.knobs.read_latency_max = 20;
+    // A slow R channel keeps rows waiting, so one is ready between the descriptor beats
+    env.memory.knobs.r_valid_percent = 30;
+    // The slow R channel needs about 1,800 cycles for the rows of M = 128, K = 32, so the
+    // prefetch allowance is raised to avoid LATE_INPUT
+    env.prefetch_allow = 4096;
+    // A short window takes each head shortly before its prefetch, so the next descriptor
+    // is read while the rows of the job before it are
+    env.admit_window = env.prefetch_allow + 400;
+  endtask
+
+  task body();
+    msv_tb_job jobs[$];
+    for (int i = 0; i < 12; i++) jobs.push_back(env.new_job(0, msv_pkg::K_MAX));
+    place_earliest(jobs, env.now() + env.earliest_lead() + 3000);
+
+    // Descriptors return late, so their two beats meet the channel rows of the jobs before
+    env.memory.add_slow_region(env.firmware.rings[0].dring_base,
+                               64 * env.firmware.rings[0].dring_size);
+    env.memory.slow_latency = 150;
+    env.firmware.post(jobs);
+    env.wait_records(last_finish(jobs) - env.now() + 40_000);
+    msv_tb_report::note($sformatf("%0d read beats of one burst came between beats of another",
+                                  env.memory.read_interleaves));
+    msv_tb_report::check(env.memory.read_interleaves > 0,
+                         "no interleaved read beat, the test missed its case");
+  endtask
+endclass
+
 function automatic msv_tb_test create_error_test(string name, msv_tb_env env);
   msv_tb_test_overrun overrun;
   msv_tb_test_stall stall;
   msv_tb_test_bus_error_rings bus_error_rings;
   msv_tb_test_error_same_cycle error_same_cycle;
+  msv_tb_test_read_interleave read_interleave;
   case (name)
     "overrun_gram": begin
       overrun = new(env, 0);
@@ -695,6 +763,10 @@ function automatic msv_tb_test create_error_test(string name, msv_tb_env env);
     "error_same_cycle": begin
       error_same_cycle = new(env);
       return error_same_cycle;
+    end
+    "read_interleave": begin
+      read_interleave = new(env);
+      return read_interleave;
     end
     default: return null;
   endcase
