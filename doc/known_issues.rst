@@ -103,11 +103,12 @@ Not built or not run
   one-cycle 32-way selects, the sort network has two comparator stages per
   register, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 mux from
   its lanes.
-* Area is large and unmeasured at the top level. Each D&C lane has its own
-  set of 21 FP operators in msv_dcsec and msv_dcvec (1,344 over both
-  engines), and the Householder lane banks are flops. The two units are
-  busy together only in the close-pole tree and the origin phase, so one
-  shared operator set per lane would do, but the sharing is not built.
+* Area is large and unmeasured at the top level. Each D&C lane has 18 FP
+  operators, 10 in msv_dcsec and 8 in msv_dcvec (1,152 over both
+  engines), and the Householder lane banks are flops. The reciprocals now
+  run on the dividers, but the adders, multipliers, dividers and square
+  roots of the two units are not shared, although the units are busy
+  together only in the close-pole tree and the origin phase.
   The D&C lane RAMs (Q and two U copies, 4 kbit a lane) are still flop
   arrays.
 * Coverage (90% of lines and branches) is not measured, and formal proofs

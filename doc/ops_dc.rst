@@ -407,8 +407,8 @@ Latency
 -------
 
 The engine runs the same phases for every job and every level. Every lane
-has its own operators (adders, multipliers, a divider, a reciprocal and a
-square root in each of msv_dcsec and msv_dcvec), and a pass over the
+has its own operators (adders, multipliers, a divider and a square root in
+each of msv_dcsec and msv_dcvec), and a pass over the
 block's positions puts one position a cycle on the block's lane bus, so a
 pass costs B cycles plus the depth of its operator chain. The short last
 block of a level runs the full B cycles of the level with its missing
@@ -504,6 +504,13 @@ them:
   right child together, on the two multipliers and with the two U copies,
   so it issues B²/4 products a lane. The right row is written one cycle
   after the left one, because the Q RAM has one write port.
+
+* There is no reciprocal unit. A lane never needs a reciprocal in a cycle
+  in which it divides, so every ``recip(x)`` of the listing is formed as
+  ``div(ONE, x)`` on the lane's divider, with the same latency. Both are
+  correctly rounded with the same flush rules, and a comparison of the
+  reference model's two operators over all 2^32 inputs, run once by hand,
+  found no difference. No regression test repeats that comparison.
 
 None of this changes an operand or an accumulation order of the listing.
 The stage testbench (``make dc-test``) checks the finish of every job

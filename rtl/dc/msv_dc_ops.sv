@@ -1,4 +1,8 @@
 // FP32 operators of one D&C lane
+//
+// There is no reciprocal unit. The lanes never need a reciprocal in a cycle in
+// which they divide, so they form 1/x as ONE/x on the divider, which gives the
+// same correctly rounded result as the reciprocal operator.
 module msv_dc_ops
   import msv_pkg::*;
   import msv_dc_pkg::*;
@@ -8,15 +12,13 @@ module msv_dc_ops
 ) (
     input  logic      clk,
     input  logic      rst_n,
-    input  dc_op_t    add_op      [     ADDERS],
-    input  dc_op_t    mul_op      [MULTIPLIERS],
+    input  dc_op_t    add_op     [     ADDERS],
+    input  dc_op_t    mul_op     [MULTIPLIERS],
     input  dc_op_t    div_op,
-    input  dc_op_t    recip_op,
     input  dc_op_t    sqrt_op,
-    output msv_fp32_t add_result  [     ADDERS],
-    output msv_fp32_t mul_result  [MULTIPLIERS],
+    output msv_fp32_t add_result [     ADDERS],
+    output msv_fp32_t mul_result [MULTIPLIERS],
     output msv_fp32_t div_result,
-    output msv_fp32_t recip_result,
     output msv_fp32_t sqrt_result
 );
 
@@ -50,10 +52,9 @@ module msv_dc_ops
   end
 
   logic unused_fields;
-  assign unused_fields = ^{div_op.sub, recip_op.sub, recip_op.b, sqrt_op.sub, sqrt_op.b};
+  assign unused_fields = ^{div_op.sub, sqrt_op.sub, sqrt_op.b};
 
   logic div_valid_unused;  // results are taken by schedule, not by valid
-  logic recip_valid_unused;  // results are taken by schedule, not by valid
   logic sqrt_valid_unused;  // results are taken by schedule, not by valid
 
   msv_fp_div u_div (
@@ -64,15 +65,6 @@ module msv_dc_ops
       .in_b      (div_op.b),
       .out_valid (div_valid_unused),
       .out_result(div_result)
-  );
-
-  msv_fp_recip u_recip (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (recip_op.valid),
-      .in_a      (recip_op.a),
-      .out_valid (recip_valid_unused),
-      .out_result(recip_result)
   );
 
   msv_fp_sqrt u_sqrt (

@@ -33,12 +33,10 @@ module msv_dcsec_lane
   dc_op_t add_op[ADDERS];
   dc_op_t mul_op[MULTIPLIERS];
   dc_op_t div_op;
-  dc_op_t recip_op;
   dc_op_t sqrt_op;
   msv_fp32_t add_res[ADDERS];
   msv_fp32_t mul_res[MULTIPLIERS];
   msv_fp32_t div_res;
-  msv_fp32_t recip_res;
   msv_fp32_t sqrt_res;
 
   // Lane state
@@ -181,14 +179,13 @@ module msv_dcsec_lane
     msv_fp32_t f_now;
     for (int unit = 0; unit < ADDERS; unit++) add_op[unit] = OP_NONE;
     for (int unit = 0; unit < MULTIPLIERS; unit++) mul_op[unit] = OP_NONE;
-    div_op   = OP_NONE;
-    recip_op = OP_NONE;
-    sqrt_op  = OP_NONE;
-    j        = '0;
-    term     = FP32_ZERO;
-    lo_next  = lo_q;
-    hi_next  = hi_q;
-    f_now    = add_res[2];
+    div_op  = OP_NONE;
+    sqrt_op = OP_NONE;
+    j       = '0;
+    term    = FP32_ZERO;
+    lo_next = lo_q;
+    hi_next = hi_q;
+    f_now   = add_res[2];
 
     // Weight bound of the last root, over every position before the rotations
     if (ctrl.phase == PH_DEFL) begin
@@ -230,11 +227,11 @@ module msv_dcsec_lane
         add_op[1] = op_sub(add_res[0], eval_tau);
       end
       if ((eval_step >= STEP_W'(4)) && (eval_step < block + STEP_W'(4))) begin
-        recip_op = op_add(add_res[1], FP32_ZERO);
+        div_op = op_add(FP32_ONE, add_res[1]);
       end
       if ((eval_step >= STEP_W'(12)) && (eval_step < block + STEP_W'(12))) begin
         j = eval_step - STEP_W'(12);
-        mul_op[0] = op_add(weight[bus_index(KIDX_W'(j))], recip_res);
+        mul_op[0] = op_add(weight[bus_index(KIDX_W'(j))], div_res);
       end
       if ((eval_step >= STEP_W'(14)) && (eval_step < block + STEP_W'(14))) begin
         j = eval_step - STEP_W'(14);
@@ -331,18 +328,16 @@ module msv_dcsec_lane
       .ADDERS     (ADDERS),
       .MULTIPLIERS(MULTIPLIERS)
   ) u_ops (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .add_op      (add_op),
-      .mul_op      (mul_op),
-      .div_op      (div_op),
-      .recip_op    (recip_op),
-      .sqrt_op     (sqrt_op),
-      .add_result  (add_res),
-      .mul_result  (mul_res),
-      .div_result  (div_res),
-      .recip_result(recip_res),
-      .sqrt_result (sqrt_res)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .add_op     (add_op),
+      .mul_op     (mul_op),
+      .div_op     (div_op),
+      .sqrt_op    (sqrt_op),
+      .add_result (add_res),
+      .mul_result (mul_res),
+      .div_result (div_res),
+      .sqrt_result(sqrt_res)
   );
 
   // New tau inside the closed bracket and off the origin pole
@@ -358,7 +353,7 @@ module msv_dcsec_lane
 
   // Datapath registers, committed only on the lane's own schedule
   always_ff @(posedge clk) begin
-    recip_d1_q <= recip_res;
+    recip_d1_q <= div_res;
     recip_d2_q <= recip_d1_q;
 
     if (ctrl.phase == PH_DEFL) begin

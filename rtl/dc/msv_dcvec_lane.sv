@@ -59,12 +59,10 @@ module msv_dcvec_lane
   dc_op_t add_op[ADDERS];
   dc_op_t mul_op[MULTIPLIERS];
   dc_op_t div_op;
-  dc_op_t recip_op;
   dc_op_t sqrt_op;
   msv_fp32_t add_res[ADDERS];
   msv_fp32_t mul_res[MULTIPLIERS];
   msv_fp32_t div_res;
-  msv_fp32_t recip_res;
   msv_fp32_t sqrt_res;
 
   // Lane state
@@ -234,11 +232,10 @@ module msv_dcvec_lane
     msv_fp32_t term;
     for (int unit = 0; unit < ADDERS; unit++) add_op[unit] = OP_NONE;
     for (int unit = 0; unit < MULTIPLIERS; unit++) mul_op[unit] = OP_NONE;
-    div_op   = OP_NONE;
-    recip_op = OP_NONE;
-    sqrt_op  = OP_NONE;
-    j        = '0;
-    term     = FP32_ZERO;
+    div_op  = OP_NONE;
+    sqrt_op = OP_NONE;
+    j       = '0;
+    term    = FP32_ZERO;
 
     case (ctrl.phase)
       // Tearing
@@ -294,10 +291,10 @@ module msv_dcvec_lane
 
       // Cosine and sine of the recorded rotation
       PH_ORIGIN: begin
-        if (ctrl.step == STEP_W'(0)) recip_op = op_add(rot_tau_q, FP32_ZERO);
+        if (ctrl.step == STEP_W'(0)) div_op = op_add(FP32_ONE, rot_tau_q);
         if (ctrl.step == STEP_W'(8)) begin
-          mul_op[0] = op_add(rot_zj_q, recip_res);
-          mul_op[1] = op_add(rot_zi_q, recip_res);
+          mul_op[0] = op_add(rot_zj_q, div_res);
+          mul_op[1] = op_add(rot_zi_q, div_res);
         end
       end
 
@@ -350,7 +347,7 @@ module msv_dcvec_lane
         end
         if (ctrl.step == block + STEP_W'(15)) add_op[2] = op_add(norm_even_q, add_res[2]);
         if (ctrl.step == block + STEP_W'(17)) sqrt_op = op_add(add_res[2], FP32_ZERO);
-        if (ctrl.step == block + STEP_W'(25)) recip_op = op_add(sqrt_res, FP32_ZERO);
+        if (ctrl.step == block + STEP_W'(25)) div_op = op_add(FP32_ONE, sqrt_res);
         if ((ctrl.step >= block + STEP_W'(34)) && (ctrl.step < (block << 1) + STEP_W'(34))) begin
           mul_op[0] = op_add(u_rd_a, inv_q);
         end
@@ -399,18 +396,16 @@ module msv_dcvec_lane
       .ADDERS     (ADDERS),
       .MULTIPLIERS(MULTIPLIERS)
   ) u_ops (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .add_op      (add_op),
-      .mul_op      (mul_op),
-      .div_op      (div_op),
-      .recip_op    (recip_op),
-      .sqrt_op     (sqrt_op),
-      .add_result  (add_res),
-      .mul_result  (mul_res),
-      .div_result  (div_res),
-      .recip_result(recip_res),
-      .sqrt_result (sqrt_res)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .add_op     (add_op),
+      .mul_op     (mul_op),
+      .div_op     (div_op),
+      .sqrt_op    (sqrt_op),
+      .add_result (add_res),
+      .mul_result (mul_res),
+      .div_result (div_res),
+      .sqrt_result(sqrt_res)
   );
 
   msv_dcvec_ram u_ram (
@@ -590,7 +585,7 @@ module msv_dcvec_lane
       if ((ctrl.step == STEP_W'(3)) && active && live_q) zh_q <= {z_q[31], sqrt_res[30:0]};
       if ((ctrl.step == STEP_W'(2)) && active) lam_q <= live_q ? add_res[3] : pole_q;
       if (ctrl.step == block + STEP_W'(14)) norm_even_q <= add_res[2];
-      if (ctrl.step == block + STEP_W'(33)) inv_q <= recip_res;
+      if (ctrl.step == block + STEP_W'(33)) inv_q <= div_res;
     end
 
     // Rotation undo data
