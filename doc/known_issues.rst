@@ -29,37 +29,40 @@ Failing tests
        the check is suspected. The same four jobs spaced further apart are
        admitted (msv_cmd unit test ``what-if rings``).
    * - ``tb/default/slow_writes/1``
-     - Data corruption under slow memory. With write responses slower than
-       the drain bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) has
-       120 of its 512 U words written with data that is not its own and 216
-       missing, where the specification allows missing words with
-       WRITE_OVERRUN but no beat of a newer job. The test passed before the
-       U builder was widened to beat writes, so the abort of an overrunning
-       U export is suspected to come too late for the new write timing. It
-       must be fixed before a release.
-   * - ``tb/k8/overrun_gram/1``, ``tb/k8/overrun_sigma_v/1``,
-       ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``
-     - Data corruption under slow memory, for every export kind. When an
-       export overruns its bank while the producer of the job two places
-       later starts writing that bank, the older export still writes words
-       of the newer job (job 2 holds job 4's words: 36 of 128 FP32 U words,
-       32 int16 samples, 16 V words, 4 Gram words). The specification
-       allows missing words with WRITE_OVERRUN only. It must be fixed before
-       a release.
-   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``
+     - Data corruption under slow memory, fixed in the RTL but not yet
+       confirmed by this test. With write responses slower than the drain
+       bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) had 120 of its
+       512 U words written with data of a newer job and 216 missing, where
+       the specification allows missing words with WRITE_OVERRUN but no beat
+       of a newer job. The cause was in msv_cmd. The late WRITE_OVERRUN
+       response of job 1's U export, whose aborted bursts were still
+       draining, released the reservation tracker of that U bank, which job 3
+       held by then. Job 3's export was therefore not stopped at the end of
+       its reservation and kept reading the bank while job 5's U builder
+       rewrote it. The faster U builder made this visible, because it brings
+       job 3's export request closer to job 1's abort. A tracker is now
+       released only by a response of the job it tracks. The same test
+       passes on the K_MAX 8 build (``tb/k8/slow_writes/1``). It stays on
+       this list until it passes on the default build, which has not been
+       rerun since the fix.
+   * - ``tb/k8/overrun_gram/1``
+     - Fails only on the two points of ``stall_aw`` and ``stall_b`` below
+       (WRITE_OVERRUN on job 0 with every Gram word written, and a wb_time
+       for job 5, whose Gram export wrote no beat). Before the msv_cmd fix
+       described under ``slow_writes`` it also found words of the job two
+       places later in an overrun export, for every export kind. With the
+       fix, ``tb/k8/overrun_u/1``, ``tb/k8/overrun_u_int16/1``,
+       ``tb/k8/overrun_sigma_v/1`` and ``tb/k8/slow_writes/1`` pass.
+   * - ``tb/k8/stall_aw/1``, ``tb/k8/stall_b/1``, ``tb/k8/stall_w/2``
      - Records carry WRITE_OVERRUN although every export word was written
-       and is exact, when only AWREADY or only the write responses are
-       slow. The tests require WRITE_OVERRUN exactly when words are
-       missing. The specification does not yet say whether an export that
-       waits only for address acceptance or for responses past its
-       reservation counts as overrun. In ``stall_b`` a job whose only
-       export wrote no beat also posts a wb_time although no response
-       arrived, which the specification does not define.
-   * - ``tb/k8/bus_error_rings/1``, ``tb/k8/error_same_cycle/1``
-     - BUSERR_INFO reports ring 0 for channel read and export write errors
-       of jobs on rings 1 to 3. The tests expect the job's own ring. Source,
-       response and BUSERR_ADDR are right, and every job gets its own
-       outcome or flag.
+       and is exact, when only AWREADY, only WREADY or only the write
+       responses are slow. The tests require WRITE_OVERRUN exactly when words are
+       missing, but the specification (Exports) counts an export as being
+       written until its last write response, so the flag can come with
+       complete data. The tests or the specification must change. In
+       ``stall_b`` a job whose only export wrote no beat also posts a
+       wb_time although no response arrived, which the specification does
+       not define yet.
 
 Missed targets
 --------------
@@ -94,30 +97,33 @@ its plan at K=16, mostly in the 40 secular iterations. The cap for M=K=32
 Not built or not run
 --------------------
 
-* The full design has not been synthesized (``make synth`` runs one unit at
-  a time), and ``make pnr`` and the gate-level check from X in Icarus have
-  not been run. Only the FP operators, msv_dma, msv_hh_store, the Householder lane tree (now msv_fp_lane_tree)
-  and msv_reflstore were synthesized alone, at floorplan level.
-* Timing risks seen by reading, not measured: the schedule calculator
-  evaluates all five latency functions in one cycle, the D&C lanes have
-  one-cycle 32-way selects, the sort network has two comparator stages per
-  register, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 mux from
-  its lanes.
+* msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
+  whole, the flattened run of msv_gram did not finish, and neither has the flattened design at any build
+  (``make synth-top``). From one Householder lane (72,015 cells, 1.3 GB in
+  Yosys), a flattened run of a stage with 32 lanes of FP operators is
+  estimated at well over 5 GB and more than an hour. The other units,
+  one Householder lane, one back lane, the Householder and reflector stores
+  and the sort network of msv_back were synthesized alone and meet 3 ns at both corners
+  on the synthesized netlist (Synthesis, section Units of the default build).
+  ``make pnr`` and the gate-level check from X in Icarus have not been run.
+* Timing risks seen by reading, not measured: the D&C lanes have one-cycle
+  32-way selects, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 select
+  of its lanes' outputs.
 * Area is large and unmeasured at the top level. Each D&C lane has 18 FP
   operators, 10 in msv_dcsec and 8 in msv_dcvec (1,152 over both
-  engines), and the Householder lane banks are flops. The reciprocals now
-  run on the dividers, but the adders, multipliers, dividers and square
-  roots of the two units are not shared, although the units are busy
-  together only in the close-pole tree and the origin phase.
-  The D&C lane RAMs (Q and two U copies, 4 kbit a lane) are still flop
-  arrays.
+  engines). The reciprocals now run on the dividers, but the adders,
+  multipliers, dividers and square roots of the two units are not shared,
+  although the units are busy together only in the close-pole tree and
+  the origin phase. The lane RAMs of msv_dcvec (131 kbit per engine) are
+  flops.
 * Coverage (90% of lines and branches) is not measured, and formal proofs
   are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
   K_MAX = 4 (depths 20, 16 and 14), and after the bus-error port change its
   harnesses were updated but the proofs were not re-run.
-* ``make elab`` flattens only the K_MAX = 8 and 16 builds. The default
-  build is checked module by module (12 GB), and the M_MAX = 32 and 64
-  builds are not elaborated by Yosys, only linted.
+* ``make elab`` flattens only the K_MAX = 8 and 16 builds. The three
+  K_MAX = 32 builds (default, M_MAX = 32 and 64) are checked module by
+  module, so a loop that crosses units and exists only at K_MAX = 32
+  would not be found.
 * The top-level testbench runs only the default build. The int16 U format
   is built and checked against the model in the unit test, but no
   top-level test asks for it.
@@ -137,8 +143,9 @@ Not built or not run
   because those requests do not carry the ring.
 * ``msv_cmd_jobs.sv`` (661 lines) is past the house split size of about
   600 lines of logic.
-* CI takes well over its ten-minute aim: the top-level testbench alone
-  needs a 10 to 20 minute build of 830 MB of generated C++.
+* The time of a whole CI run after the build changes is not measured
+  yet. Elaboration of the three K_MAX = 32 builds runs one at a time and
+  is the step furthest from the half-hour aim.
 
 Mutants
 -------
@@ -161,7 +168,9 @@ and ``make mutants`` runs them all in CI.
      - M18 (reason in ``dv/mutants/waivers.txt``)
    * - Surviving, test still missing (4)
      - M02 (eligibility window boundary), M03 (lead check in the what-if
-       fit), M08 (record slot full out of reset), M22 (undecided on the
-       default build); reasons in ``dv/mutants/known_survivors.txt``
+       fit), M08 (record slot full out of reset, whose new check fails on
+       the mutated default build but whose runner rerun timed out), M22
+       (undecided on the default build); reasons in
+       ``dv/mutants/known_survivors.txt``
 
 A surviving row that is not listed fails ``make mutants``.

@@ -219,6 +219,7 @@ package msv_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [RING_W-1:0] ring;
     logic [ADDR_W-1:0] in_addr;
     logic [31:0] in_stride;
     logic [M_W-1:0] m;
@@ -234,6 +235,7 @@ package msv_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [RING_W-1:0] ring;
     msv_export_e kind;
     logic bank;
     logic [ADDR_W-1:0] addr;
@@ -269,7 +271,7 @@ package msv_pkg;
     logic bus_error;
   } msv_rec_rsp_t;
 
-  // Latest bus error, from msv_dma to the error capture registers
+  // One bus error, from msv_dma to the error capture registers
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
     logic [1:0] source;
@@ -321,8 +323,8 @@ package msv_pkg;
     logic b_neg;
     a_zero = fp32_is_zero(a);
     b_zero = fp32_is_zero(b);
-    a_neg = a[31] && !a_zero;
-    b_neg = b[31] && !b_zero;
+    a_neg  = a[31] && !a_zero;
+    b_neg  = b[31] && !b_zero;
     if (a_zero && b_zero) return 1'b0;
     if (a_neg != b_neg) return a_neg;
     if (a_zero) return !b_neg;

@@ -3,7 +3,13 @@
 TB_DIR := dv/tb
 TB_BUILDS := default k8 k16 m32 m64
 BUILD ?= default
-TB_BUILD := build/tb/$(BUILD)
+# Bound checkers are left out by default. Some fire in the first two cycles of a run, because
+# rst_n is low from time zero and the reset flops see no falling edge before the first clock.
+# TB_CHECKERS=all takes every checker but the msv_dcvec_lane one, which binds to bit selects of
+# the lane's own arrays and Verilator 5.052 rejects that inside a hierarchical block.
+TB_CHECKERS ?=
+TB_CHECKER_FILES := $(if $(filter all,$(TB_CHECKERS)),$(filter-out rtl/dc/msv_dcvec_lane_chk.sv,$(CHECKERS)))
+TB_BUILD := build/tb/$(BUILD)$(if $(TB_CHECKER_FILES),_checkers)
 TB_BIN := $(TB_BUILD)/obj/msv_tb_top
 TB_DUT := $(TB_BUILD)/dut
 TB_RTL_F := rtl/builds/msv_$(BUILD).f
@@ -40,12 +46,12 @@ tb-build-all:
 # lane module sharing one compiled hierarchical block (dv/tb/msv_tb_hier.vlt). Verilator
 # refuses hierarchical blocks under --timing when the testbench classes are in the same
 # run, so only the testbench is verilated with --timing, around the library's wrapper.
-$(TB_DUT)/libmsv_top.a: $(TB_RTL_FILES) $(TB_DIR)/msv_tb_hier.vlt
+$(TB_DUT)/libmsv_top.a: $(TB_RTL_FILES) $(TB_DIR)/msv_tb_hier.vlt $(TB_DIR)/rules.mk
 	@rm -rf $(TB_DUT)
 	@mkdir -p $(TB_BUILD)
 	verilator --cc $(TB_COMMON_FLAGS) --hierarchical $(TB_DIR)/msv_tb_hier.vlt \
 	  --lib-create msv_top --prefix Vmsv_dut --top-module msv_top --Mdir $(TB_DUT) \
-	  -f $(TB_RTL_F) > $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
+	  -f $(TB_RTL_F) $(TB_CHECKER_FILES) > $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
 	$(MAKE) -C $(TB_DUT) -f Vmsv_dut_hier.mk hier_build -j $(TB_CXX_JOBS) $(TB_OPT) \
 	  >> $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
 

@@ -51,14 +51,17 @@ dominant columns.
 | `rtl/` | RTL, one folder per unit, packages and `msv_top.sv` |
 | `dv/` | unit testbenches, the C reference model, the top-level testbench, regression and mutant scripts |
 | `doc/` | specification (`interface.rst`, `pipeline.rst`, `numerics.rst`, `schedule.rst`, the stage listings `ops_*.rst`), design review, test plan, verification, known issues |
-| `syn/` | ASAP7 synthesis flow for single units |
+| `syn/` | ASAP7 synthesis and timing flow, per unit or whole |
 | `sw/` | C register header |
 | `formal/` | SymbiYosys proofs of msv_cmd at K_MAX = 4 |
 
 ## Running
 
 The test command is `make test`, and `.ci/run` runs `make lint`, `make elab`,
-`make test` and `make mutants` after installing the Python packages it needs.
+`make test` and `make mutants` after installing the Python packages it needs,
+and prints the time of each. `make test` runs the unit tests and the `ci` tier
+of `dv/tb/regression.list`, and `make tb-regress` runs every top-level line on
+every build.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, Verible, Python 3.11 with NumPy and gcc, and the
 Python package softfloatpy checks the FP operators. The float64 references of
@@ -67,10 +70,12 @@ not needed.
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on every tested build |
+| `make lint` | Verilator -Wall and slang on every tested build, Verible format check of `rtl/` |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
 | `make test` | unit tests, model tests and the top-level regression |
 | `make mutants` | the mutant table against its catching tests |
+| `make tb-build BUILD=<build>` | top-level testbench of one build (default, k8, k16, m32, m64) |
+| `make tb-run BUILD=<build> TEST=<name> SEED=<n>` | one top-level test |
 | `make schedule` | regenerates `doc/schedule_table.rst` |
 | `make synth UNIT=<module>` | ASAP7 synthesis and floorplan timing of one unit |
 | `make cmd-formal` | bounded proofs of msv_cmd |
@@ -93,6 +98,7 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | Householder step of length i | about 90 + i cycles | 84 + i cycles | `make hh-test` |
 | Secular iteration at merge size L | about 50 + L cycles | L + 52 cycles | `make dc-test-default` |
 | FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
+| Units at 3 ns, both corners | positive setup slack | +663 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist; msv_hh, msv_back, msv_ubuild and msv_dc_engine not synthesized whole | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
 
 The accuracy figures come from the C reference model, which the RTL matches
 bit for bit in the unit tests and in the top-level scoreboard. The stage
