@@ -117,12 +117,13 @@ Not built or not run
 * Timing risks seen by reading, not measured: the D&C lanes have one-cycle
   32-way selects, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 select
   of its lanes' outputs.
-* Area is large and unmeasured at the top level. Each D&C lane has its own
-  set of 21 FP operators in msv_dcsec and msv_dcvec (1,344 over both
-  engines). The two units are busy together only in the close-pole tree
-  and the origin phase, so one shared operator set per lane would do, but
-  the sharing is not built. The lane RAMs of msv_dcvec (131 kbit per
-  engine) are flops.
+* Area is large and unmeasured at the top level. Each D&C lane has 18 FP
+  operators, 10 in msv_dcsec and 8 in msv_dcvec (1,152 over both
+  engines). The reciprocals now run on the dividers, but the adders,
+  multipliers, dividers and square roots of the two units are not shared,
+  although the units are busy together only in the close-pole tree and
+  the origin phase. The lane RAMs of msv_dcvec (131 kbit per engine) are
+  flops.
 * Coverage (90% of lines and branches) is not measured, and formal proofs
   are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
   K_MAX = 4 (depths 20, 16 and 14), and after the bus-error port change its
