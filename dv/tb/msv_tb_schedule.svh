@@ -103,6 +103,35 @@ class msv_tb_schedule;
     return release_time;
   endfunction
 
+  // The constraints that hold a release exactly at its limit, for reading a rejection
+  function string binding(msv_tb_job job, longint release_time);
+    string names;
+    int bank;
+    int engine;
+    names = "";
+    bank = admitted % 2;
+    engine = admitted % 2;
+    for (int s = 1; s <= 5; s++) begin
+      longint limit;
+      limit = ((s == 3) ? engine_free[engine] : stage_free[s]) - stage_offset(job, s);
+      if (limit == release_time) begin
+        names = {names, (s == 3) ? $sformatf(" engine %0d", engine) : $sformatf(" stage %0d", s)};
+      end
+    end
+    for (int g = 0; g < granule_count(job); g++) begin
+      if (granule_free[(granule_next+g)%8] + prefetch_allow == release_time) begin
+        names = {names, $sformatf(" granule %0d", (granule_next + g) % 8)};
+      end
+    end
+    for (int kind = 0; kind < 3; kind++) begin
+      if (wants_export(job, kind) &&
+          bank_free[kind][bank] - stage_offset(job, producer_stage(kind)) == release_time) begin
+        names = {names, $sformatf(" export %0d bank %0d", kind, bank)};
+      end
+    end
+    return (names == "") ? " none" : names;
+  endfunction
+
   function msv_tb_schedule copy();
     msv_tb_schedule state;
     state = new this;

@@ -78,6 +78,8 @@ class msv_tb_test;
     int head_since[4];
     longint release_time;
     longint in_order;
+    longint slack;
+    int slack_after;
     release_time = longint'(not_before);
     foreach (head_since[ring]) head_since[ring] = 0;
     foreach (jobs[i]) begin
@@ -92,10 +94,28 @@ class msv_tb_test;
         end
       end
       env.set_release(jobs[i], release_time);
+
+      // Smallest margin to a check of a lower-priority candidate, for reading rejections
+      slack = -1;
+      slack_after = -1;
+      for (int state = head_since[ring]; state < states.size(); state++) begin
+        if (state_ring[state] > ring) begin
+          longint margin;
+          margin = release_time - states[state].earliest_release(jobs[i], 0);
+          if (slack < 0 || margin < slack) begin
+            slack = margin;
+            slack_after = state;
+          end
+        end
+      end
       msv_tb_report::note($sformatf(
-                          "placed %s, %0d cycles after the admissible release in order",
+                          "placed %0d: %s, %0d cycles after the admissible release in order, smallest margin %0d after %0d, at the limit of%s",
+                          i,
                           jobs[i].describe(),
-                          release_time - in_order
+                          release_time - in_order,
+                          slack,
+                          slack_after,
+                          env.schedule.binding(jobs[i], release_time)
                           ));
       env.schedule.admit(jobs[i], release_time);
       states.push_back(env.schedule.copy());
