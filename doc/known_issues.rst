@@ -26,6 +26,18 @@ Failing tests
        what-if check sit exactly on their limits, and a one-cycle error in
        the check is suspected. The same four jobs spaced further apart are
        admitted (msv_cmd unit test ``what-if rings``).
+   * - ``tb/k8/random/1/JOBS=12``, ``tb/k8/random/2/JOBS=8_RESET=1``,
+       ``tb/k16/random/1/JOBS=12``, ``tb/k16/random/2/JOBS=8_RESET=1``,
+       ``tb/k8/rings/1``
+     - The same priority fault as ``tb/default/rings/1``, found by the
+       four-ring runs of ``random``. Their releases are placed so that every
+       higher-priority head stays admissible right after each lower-priority
+       candidate (Verification, section "Top-level testbench"), yet some
+       lower-priority candidates get RELEASE_CONFLICT. In ``random`` seed 1
+       on the K_MAX 8 build the ring 2 head that follows the rejected ring 3
+       job sits exactly at the limit of its Σ/V export bank. Every job that
+       runs is exact, and the one-ring runs (``+RINGS=1``) pass on both
+       builds. The four-ring runs of the other builds were not run.
    * - ``tb/default/slow_writes/1``
      - Data corruption under slow memory. With write responses slower than
        the drain bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) has
@@ -115,9 +127,11 @@ Not built or not run
 * ``make elab`` flattens only the K_MAX = 8 and 16 builds. The default
   build is checked module by module (12 GB), and the M_MAX = 32 and 64
   builds are not elaborated by Yosys, only linted.
-* The top-level testbench runs only the default build. The int16 U format
-  is built and checked against the model in the unit test, but no
-  top-level test asks for it.
+* The top-level runs of the M_MAX 32, M_MAX 64 and default builds that
+  draw over the whole range (``random``, ``corners``, ``u_int16``,
+  ``mixed_iters``) are in the regression list but were not run before this
+  landing, because their testbenches could not be built in time. They ran
+  on the K_MAX 8 and K_MAX 16 builds only.
 * The D&C unit test compares against its own C reference of the listing,
   written by the stage's designer. The reference model's D&C stage, which
   is independent, is used by the top-level scoreboard only.

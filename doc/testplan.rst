@@ -54,7 +54,10 @@ streams, and the other tests on the reduced builds. Every test below runs on
 the default build in tier ``ci``. The three tests that draw over a build's
 whole range, ``random``, ``corners`` and ``u_int16``, run in tier ``ci`` on
 every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
-``release_busy`` and ``late_input``.
+``release_busy`` and ``late_input`` (``mixed_iters`` on the K_MAX 8 and
+default builds). ``random`` runs in tier ``ci`` twice on four rings and
+twice on one ring (``+RINGS=1``) per build, once each with a reset in
+mid-traffic.
 
 .. list-table::
    :header-rows: 1
@@ -304,6 +307,16 @@ every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
        all-zero column was exported.
      - ``u_int16_zero_column``, ``u_int16_positive_full_scale``,
        ``u_int16_negative_full_scale``, ``m_odd``
+     - 
+   * - ``mixed_iters``
+     - A job of M = 64, K = 16, T = 16 with 31 iterations, then one of 1
+       iteration 2,500 cycles later on the other D&C engine, then another
+       of 1 iteration at its earliest admissible release (sizes cut to the
+       build). The second is rejected with RELEASE_CONFLICT unless the
+       admission rules allow it, and the third must reach the back stage
+       only after the long job has left it. Both others run exactly, and
+       the records follow submission order.
+     - ``outcome_release_conflict``, ``iters_1``, ``iters_31``
      - 
    * - ``latency``
      - A steady stream of M = 64, K = 16, T = 16, 10-iteration jobs at the
