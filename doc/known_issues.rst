@@ -28,7 +28,8 @@ Failing tests
        admitted (msv_cmd unit test ``what-if rings``).
    * - ``tb/k8/random/1/JOBS=12``, ``tb/k8/random/2/JOBS=8_RESET=1``,
        ``tb/k16/random/1/JOBS=12``, ``tb/k16/random/2/JOBS=8_RESET=1``,
-       ``tb/k8/rings/1``
+       the eight four-ring runs ``tb/k8/random/3`` to ``tb/k8/random/10``
+       (``JOBS=24``), ``tb/k8/rings/1``
      - The same priority fault as ``tb/default/rings/1``, found by the
        four-ring runs of ``random``. Their releases are placed so that every
        higher-priority head stays admissible right after each lower-priority
@@ -37,7 +38,8 @@ Failing tests
        on the K_MAX 8 build the ring 2 head that follows the rejected ring 3
        job sits exactly at the limit of its Σ/V export bank. Every job that
        runs is exact, and the one-ring runs (``+RINGS=1``) pass on both
-       builds. The four-ring runs of the other builds were not run.
+       builds. The four-ring runs of the other builds were not run, and
+       they are expected to fail in the same way until the check is fixed.
    * - ``tb/default/slow_writes/1``
      - Data corruption under slow memory. With write responses slower than
        the drain bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) has
