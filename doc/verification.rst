@@ -351,13 +351,15 @@ The tests' ``place_rings`` keeps a copy of the schedule after every
 admission and places each job where it is admissible in order and in the
 copy left by each lower-priority job admitted while it waited as a head.
 
-The generated C++ of the full design is large, so it is compiled with low
-optimization and with Verilator already exited, to bound the memory of the
-build. A clean ``make tb-build`` took about 20 minutes with four compile
-jobs (``TB_CXX_JOBS``), and ``make tb-test`` then ran in about three
-minutes on eight cores. ``+SLACK=<n>`` moves every release that a test
-places at the earliest admissible cycle n cycles later, which helps to
-bound an unexpected rejection.
+The design is verilated once per build into a library, with every lane of a
+replicated lane module sharing one compiled block, and the testbench
+classes are verilated around it with timing. A change to the testbench
+recompiles only the testbench half. On a loaded machine with two compile
+jobs a clean build of the K_MAX 8 or K_MAX 16 testbench took 13 to 15
+minutes, and a rebuild after a testbench change 1 to 4 minutes.
+``+SLACK=<n>`` moves every release that a test places at the earliest
+admissible cycle n cycles later, which helps to bound an unexpected
+rejection.
 
 The testbench is built with ``--x-assign unique --x-initial unique``, and
 every run uses ``+verilator+rand+reset+2`` with the test's seed. The cycle
@@ -370,21 +372,23 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
 
    * - Target
      - What it does
-   * - ``make tb-build``
-     - Builds ``build/tb/obj/msv_tb_top`` on the default build
-   * - ``make tb-run TEST=<name> SEED=<n>``
-     - Runs one test, log in ``build/tb/logs``
-   * - ``make tb-test``
-     - Runs ``dv/tb/regression.list`` in parallel and lists the cover
-       points of the test plan that no test hit
+   * - ``make tb-build BUILD=<build>``
+     - Builds ``build/tb/<build>/obj/msv_tb_top`` for one of ``default``,
+       ``k8``, ``k16``, ``m32`` and ``m64``
+   * - ``make tb-run BUILD=<build> TEST=<name> SEED=<n> PLUSARGS=<args>``
+     - Runs one test, log in ``build/tb/<build>/logs``
+   * - ``make tb-test BUILD=<build>``, ``make tb-regress``
+     - Run every line of ``dv/tb/regression.list`` of one build, or of all
+       builds, in parallel
    * - ``make tb-latency``
      - The latency test at the requirements' counts on the default build,
        2,000 random and 200 degenerate channels for each of the two
        shapes, split into ``TB_LATENCY_PARTS`` runs per shape (8 by
-       default, seeds 101 to 108 and 201 to 208) that run ``TB_JOBS`` at a
-       time. ``dv/tb/latency_summary.sh`` joins the closing lines of the
-       parts and passes only when every job ran and the smallest and the
-       largest latency over all parts both equal the table value. It is
-       not part of CI.
+       default, seeds 101 to 108 and 201 to 208) that run
+       ``TB_LATENCY_JOBS`` (8) at a time. Every part checks each job's
+       latency and the cap, and ``dv/tb/latency_summary.sh`` joins the
+       closing lines of the parts and passes only when every job ran and
+       the smallest and the largest latency over all parts both equal the
+       table value. It is not part of CI.
    * - ``make tb-lint``
      - Verible lint of the testbench sources
