@@ -40,7 +40,7 @@ Failing tests
        runs is exact, and the one-ring runs (``+RINGS=1``) pass on both
        builds. The four-ring runs of the other builds were not run, and
        they are expected to fail in the same way until the check is fixed.
-   * - ``tb/default/slow_writes/1``
+   * - ``tb/default/slow_writes/1``, ``tb/k8/slow_writes/1``
      - Data corruption under slow memory. With write responses slower than
        the drain bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) has
        120 of its 512 U words written with data that is not its own and 216
