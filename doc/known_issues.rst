@@ -68,6 +68,20 @@ Failing tests
        job's Λ and Q_D were wrong (72 of 72 words at K = 8). The K_MAX = 8
        test now passes. The test stays on this list until it passes on the
        default build.
+   * - ``tb/k8/random/1/JOBS=12``, ``tb/k8/random/2/JOBS=8_RESET=1``,
+       ``tb/k16/random/1/JOBS=12``, ``tb/k16/random/2/JOBS=8_RESET=1``,
+       the eight four-ring runs ``tb/k8/random/3`` to ``tb/k8/random/10``
+       (``JOBS=24``), ``tb/k8/rings/1``
+     - The same priority fault as ``tb/default/rings/1``, found by the
+       four-ring runs of ``random``. Their releases are placed so that every
+       higher-priority head stays admissible right after each lower-priority
+       candidate (Verification, section "Top-level testbench"), yet some
+       lower-priority candidates get RELEASE_CONFLICT. In ``random`` seed 1
+       on the K_MAX 8 build the ring 2 head that follows the rejected ring 3
+       job sits exactly at the limit of its Σ/V export bank. Every job that
+       runs is exact, and the one-ring runs (``+RINGS=1``) pass on both
+       builds. The four-ring runs of the other builds were not run, and
+       they are expected to fail in the same way until the check is fixed.
 
 Missed targets
 --------------
@@ -132,9 +146,11 @@ Not built or not run
   K_MAX = 32 builds (default, M_MAX = 32 and 64) are checked module by
   module, so a loop that crosses units and exists only at K_MAX = 32
   would not be found.
-* The top-level testbench runs only the default build. The int16 U format
-  is built and checked against the model in the unit test, but no
-  top-level test asks for it.
+* The top-level runs of the M_MAX 32, M_MAX 64 and default builds that
+  draw over the whole range (``random``, ``corners``, ``u_int16``,
+  ``mixed_iters``) are in the regression list but were not run before this
+  landing, because their testbenches could not be built in time. They ran
+  on the K_MAX 8 and K_MAX 16 builds only.
 * No test makes a read and a write error arrive in the same cycle (the
   write is reported and the read dropped), and the AXI memory models
   interleave the two read IDs only at burst boundaries.

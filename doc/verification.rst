@@ -421,16 +421,16 @@ same run, which is why the design is a library of its own. The testbench
 never reaches into the design's hierarchy, so nothing is lost by the
 split.
 
-The bound checker modules (``rtl/*/msv_*_chk.sv``) are not in the
-library by default. ``make tb-build TB_CHECKERS=all`` builds a library
-with them, in ``build/tb/<build>_checkers``, leaving out only the checker
-of ``msv_dcvec_lane``, which binds to bit selects of the lane's internal
-arrays (Verilator 5.052 rejects that inside a hierarchical block). On the
-K_MAX 8 build seven directed tests passed with the checkers, but
-``random`` seeds 2 and 11 stopped in their second cycle on the reset
-assertions of ``msv_regs_chk`` and ``msv_cmd_chk``. The testbench holds
-rst_n low from time zero, so a flop with an asynchronous reset sees no
-falling edge before the first clock and starts from its random value.
+The bound checker modules (``rtl/*/msv_*_chk.sv``) are compiled into the
+library, so their assertions run in every top-level test. The one exception
+is the checker of ``msv_dcvec_lane``, which binds to bit selects of the
+lane's internal arrays. Verilator 5.052 rejects that inside a hierarchical
+block, so it runs in the D&C unit test only. ``TB_CHECKERS=none`` builds a
+library without them in ``build/tb/<build>_nocheckers``, for comparing
+simulation speed. The testbench raises rst_n at time zero and drops it one
+time step later, because a flop with an asynchronous reset takes the reset
+only on an edge of rst_n in simulation, and a run that held rst_n low from
+time zero started the checkers on unreset state.
 
 ``+SLACK=<n>`` moves every release that a test places at the earliest
 admissible cycle n cycles later, which helps to bound an unexpected
@@ -462,11 +462,12 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
      - The latency test at the requirements' counts on the default build,
        2,000 random and 200 degenerate channels for each of the two
        shapes, split into ``TB_LATENCY_PARTS`` runs per shape (8 by
-       default, seeds 101 to 108 and 201 to 208) that run ``TB_JOBS`` at a
-       time. ``dv/tb/latency_summary.sh`` joins the closing lines of the
-       parts and passes only when every job ran and the smallest and the
-       largest latency over all parts both equal the table value. It is
-       not part of CI.
+       default, seeds 101 to 108 and 201 to 208) that run
+       ``TB_LATENCY_JOBS`` (8) at a time. Every part checks each job's
+       latency and the cap, and ``dv/tb/latency_summary.sh`` joins the
+       closing lines of the parts and passes only when every job ran and
+       the smallest and the largest latency over all parts both equal the
+       table value. It is not part of CI.
    * - ``make tb-lint``
      - Verible lint of the testbench sources
 
