@@ -122,8 +122,8 @@ yet.
        and A is later rejected.
      - high
      - The candidate is checked against every higher-priority head whose
-       release is known, inside the window or not, and lower rings wait
-       while a higher ring's head register is being refilled.
+       release is known, inside the window or not, and no ring is
+       selected while any ring refills its head register.
      - Top-level test ``s1_conflict``.
    * - S2
      - Job A's 1,024-beat U export becomes ready one cycle before job C's

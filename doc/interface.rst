@@ -525,10 +525,21 @@ Selection
   1 ≤ d ≤ 127 (the head waits), and a past one when d ≥ 128 (the job is
   rejected with RELEASE_CONFLICT). Among the eligible heads the one with
   the earliest release is the candidate, ties going to the lower ring
-  number. The candidate is rejected with RELEASE_CONFLICT if admitting it
-  would leave any higher-priority head whose release is known, eligible or
-  not, unadmissible. While a higher-priority ring is enabled and its head
-  register is being refilled, lower rings are not selected.
+  number. The candidate is rejected with RELEASE_CONFLICT if a
+  higher-priority head whose release is known, eligible or not, passes the
+  admission checks below against the reservations as they stand but would
+  fail them as the next job admitted after the candidate. The lead is left
+  out of this comparison.
+
+  No head is selected while any ring refills its head register, because
+  the new head may have the earliest release. A ring refills while its
+  descriptor read is in flight, and while its head register is empty and
+  it could fetch (enabled, not halted, DRING_HEAD different from
+  DRING_TAIL, and a job slot and a completion place free). A ring that
+  cannot reserve a job slot or a place does not hold up selection. A
+  higher-priority head whose release becomes known while a candidate is
+  being checked restarts the check, and any other head that arrives then
+  waits for the next selection.
 
 Admission
   The parameters are checked first (PARAM_ERROR). The schedule table then
@@ -536,7 +547,12 @@ Admission
   stage s+1 starts when stage s finishes. The job is admitted only if all
   of these hold, and is otherwise rejected with RELEASE_CONFLICT:
 
-  * R is at least PREFETCH_ALLOW + 32 cycles ahead of the current cycle.
+  * R is at least PREFETCH_ALLOW + 32 cycles ahead of the cycle in which
+    the check is made. A head of the current slot that is selected at once
+    is checked, when admission is idle and no ring refills, in the cycle in
+    which the timebase equals SLOT_TIME + 9, so
+    it is admitted with an offset of PREFETCH_ALLOW + 41 and rejected with
+    PREFETCH_ALLOW + 40.
   * Every stage starts no earlier than the finish of the previous admitted
     job in that stage. For stage 3 this is the previous job on the same
     D&C engine. Engines alternate in admission order.
@@ -546,6 +562,10 @@ Admission
   * Every export bank the job needs is free at the start of its producer
     (stage 1 for GRAM, stage 4 for SIGMA and V, stage 5 for U). The bank is
     the low bit of the admission sequence number.
+
+  Every bound is inclusive. A stage, engine or export bank reserved up to
+  cycle F can start its next job in cycle F, and a granule freed in cycle
+  F can be prefetched into by a job with R − PREFETCH_ALLOW = F.
 
   An admitted job reserves every stage and engine up to its scheduled
   finish there, its granules, and each export bank it requests from the

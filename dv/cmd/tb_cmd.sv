@@ -238,6 +238,7 @@ module tb_cmd;
   } desc_pending_t;
   desc_pending_t desc_q[$];
   int desc_latency = 20;
+  longint unsigned desc_fetch_cyc[$];
 
   always @(posedge clk) begin
     dma_cmd_desc_rsp_valid <= 1'b0;
@@ -256,6 +257,7 @@ module tb_cmd;
       if (p.rsp.bus_error) report_buserr(cmd_dma_desc_req.addr, 2'd0, int'(cmd_dma_desc_req.ring));
       p.rsp.desc = raw;
       desc_q.push_back(p);
+      desc_fetch_cyc.push_back(cyc);
     end
     if (desc_q.size() != 0 && desc_q[0].due <= cyc) begin
       dma_cmd_desc_rsp <= desc_q[0].rsp;
@@ -678,6 +680,7 @@ module tb_cmd;
   endfunction
 
   `include "tb_cmd_tests.svh"
+  `include "tb_cmd_admit_tests.svh"
 
   initial begin
     $display("tb_cmd: start");
@@ -686,12 +689,16 @@ module tb_cmd;
     $finish;
   end
 
-  // Cycle watchdog
-  initial begin
-    #(10 * 400000);
-    $display("FAIL watchdog");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
+  // Cycle watchdog of each test
+  localparam longint unsigned TEST_CYCLE_LIMIT = 400000;
+  longint unsigned test_start_cyc = 0;
+
+  always @(posedge clk) begin
+    if (cyc - test_start_cyc > TEST_CYCLE_LIMIT) begin
+      $display("FAIL watchdog");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
   end
 
 endmodule

@@ -78,6 +78,7 @@
     rst_n <= 1'b0;
     wait_cycles(5);
     desc_q.delete();
+    desc_fetch_cyc.delete();
     pf_q.delete();
     exp_q.delete();
     exp_b_q.delete();
@@ -1082,61 +1083,129 @@
     end
   endtask
 
+  // +TEST=<name> runs one test alone
+  string only_test = "";
+
+  function automatic bit chosen(input string name);
+    return only_test == "" || only_test == name;
+  endfunction
+
   task automatic run_one(input string name);
     $display("tb_cmd: %s", name);
+    test_start_cyc = cyc;
     reset_dut();
     wait_cycles(4);
   endtask
 
   task automatic run_all();
-    run_one("registers");
-    test_registers();
-    test_set_wins();
-    run_one("basic");
-    test_basic();
-    run_one("param errors");
-    test_param_errors();
-    run_one("lead");
-    test_lead();
-    run_one("spacing");
-    test_spacing();
-    run_one("input errors");
-    test_input_errors();
-    run_one("write errors");
-    test_write_errors();
-    run_one("ring halt");
-    test_ring_halt();
-    run_one("two rings");
-    test_two_rings();
-    run_one("priority conflict");
-    test_priority_conflict();
-    run_one("slots");
-    test_slots();
-    run_one("jump");
-    test_jump();
-    run_one("counter race");
-    test_counter_race();
-    run_one("cring full");
-    test_cring_full();
-    run_one("record error");
-    test_record_error();
-    run_one("bus error port");
-    test_buserr_port();
-    run_one("strobe and jump");
-    test_strobe_jump();
-    run_one("reset in traffic");
-    test_reset_traffic();
-    run_one("equal release");
-    test_equal_release();
-    run_one("head after response");
-    test_head_after_response();
-    run_one("wb deadline");
-    test_wb_deadline();
-    run_one("what-if rings");
-    test_whatif_rings(2296, 6419, 8536, 10);
-    run_one("random stream");
-    test_random_stream(24);
-    run_one("random rings");
-    test_random_rings(40);
-    test_reset_access();
+    void'($value$plusargs("TEST=%s", only_test));
+    if (chosen("registers")) begin
+      run_one("registers");
+      test_registers();
+      test_set_wins();
+    end
+    if (chosen("basic")) begin
+      run_one("basic");
+      test_basic();
+    end
+    if (chosen("param errors")) begin
+      run_one("param errors");
+      test_param_errors();
+    end
+    if (chosen("lead")) begin
+      run_one("lead");
+      test_lead();
+    end
+    if (chosen("spacing")) begin
+      run_one("spacing");
+      test_spacing();
+    end
+    if (chosen("input errors")) begin
+      run_one("input errors");
+      test_input_errors();
+    end
+    if (chosen("write errors")) begin
+      run_one("write errors");
+      test_write_errors();
+    end
+    if (chosen("ring halt")) begin
+      run_one("ring halt");
+      test_ring_halt();
+    end
+    if (chosen("two rings")) begin
+      run_one("two rings");
+      test_two_rings();
+    end
+    if (chosen("priority conflict")) begin
+      run_one("priority conflict");
+      test_priority_conflict();
+    end
+    if (chosen("slots")) begin
+      run_one("slots");
+      test_slots();
+    end
+    if (chosen("jump")) begin
+      run_one("jump");
+      test_jump();
+    end
+    if (chosen("counter race")) begin
+      run_one("counter race");
+      test_counter_race();
+    end
+    if (chosen("cring full")) begin
+      run_one("cring full");
+      test_cring_full();
+    end
+    if (chosen("record error")) begin
+      run_one("record error");
+      test_record_error();
+    end
+    if (chosen("bus error port")) begin
+      run_one("bus error port");
+      test_buserr_port();
+    end
+    if (chosen("strobe and jump")) begin
+      run_one("strobe and jump");
+      test_strobe_jump();
+    end
+    if (chosen("reset in traffic")) begin
+      run_one("reset in traffic");
+      test_reset_traffic();
+    end
+    if (chosen("equal release")) begin
+      run_one("equal release");
+      test_equal_release();
+    end
+    if (chosen("head after response")) begin
+      run_one("head after response");
+      test_head_after_response();
+    end
+    if (chosen("wb deadline")) begin
+      run_one("wb deadline");
+      test_wb_deadline();
+    end
+    if (chosen("what-if rings")) begin
+      run_one("what-if rings");
+      test_whatif_rings(2296, 6419, 8536, 10);
+    end
+    if (chosen("what-if rings close")) begin
+      run_one("what-if rings close");
+      test_whatif_rings(296, 2641, 3609, 10);
+    end
+    if (chosen("own boundaries")) test_own_boundaries();
+    if (chosen("what-if boundaries")) test_whatif_boundaries();
+    if (chosen("lead boundary")) test_lead_boundary();
+    if (chosen("place boundary")) begin
+      run_one("place boundary");
+      test_place_boundary();
+    end
+    if (chosen("random stream")) begin
+      run_one("random stream");
+      test_random_stream(24);
+    end
+    if (chosen("random rings")) begin
+      run_one("random rings");
+      test_random_rings(40);
+      test_reset_access();
+    end
   endtask

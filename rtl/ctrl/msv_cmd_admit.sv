@@ -119,15 +119,11 @@ module msv_cmd_admit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Eligible candidate, past slots first, then the earliest release
+  // Eligible candidate, past slots first, then the earliest release. Nothing is selected
+  // while any ring refills its head, because the new head may have the earliest release.
   always_comb begin
-    logic blocked;
     logic [CYCLE_W-1:0] best;
-    blocked = 1'b0;
-    for (int r = 0; r < RINGS; r++) begin
-      selectable[r] = !blocked;
-      if (fetch_admit_refilling[r]) blocked = 1'b1;
-    end
+    selectable = (fetch_admit_refilling == '0) ? '1 : '0;
     sel_valid = 1'b0;
     sel_ring = '0;
     best = '0;

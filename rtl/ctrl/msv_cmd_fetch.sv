@@ -63,6 +63,7 @@ module msv_cmd_fetch
   logic req_valid_q;
   msv_desc_req_t req_q;
 
+  logic [RINGS-1:0] ready;
   logic [RINGS-1:0] want;
   logic [RINGS-1:0] grant;
   logic rsp_ok;
@@ -87,10 +88,11 @@ module msv_cmd_fetch
         unread = ROOM_W'(cring_head_q[r]) + ROOM_W'(cfg.cring_size) - ROOM_W'(cfg.cring_tail);
       end
       needed = unread + ROOM_W'(pending_q[r]) + ROOM_W'(2);
-      want[r] = cfg.enable && !halted_q[r] && (head_state_q[r] == HEAD_EMPTY)
+      ready[r] = cfg.enable && !halted_q[r] && (head_state_q[r] == HEAD_EMPTY)
           && (cfg.dring_size >= RING_IDX_W'(2)) && (cfg.cring_size >= RING_IDX_W'(2))
           && (dring_head_q[r] != cfg.dring_tail) && (needed <= ROOM_W'(cfg.cring_size))
-          && (taken_q < SLOT_COUNT_W'(JOB_SLOTS)) && !req_valid_q;
+          && (taken_q < SLOT_COUNT_W'(JOB_SLOTS));
+      want[r] = ready[r] && !req_valid_q;
     end
   end
 
@@ -283,7 +285,10 @@ module msv_cmd_fetch
           && (head_state_q[r] == HEAD_FULL);
       fetch_admit_head[r].release_time = head_release_q[r];
       fetch_admit_head[r].desc = head_desc_q[r];
-      fetch_admit_refilling[r] = regs_cmd_cfg.ring[r].enable && (head_state_q[r] == HEAD_FETCH);
+      // A ring that can fetch but is not yet granted counts as refilling, so a lower ring is
+      // never selected in the gap between the take of a head and the next fetch of its ring
+      fetch_admit_refilling[r] = (regs_cmd_cfg.ring[r].enable && (head_state_q[r] == HEAD_FETCH))
+          || ready[r];
       fetch_ring_stat[r].dring_head = dring_head_q[r];
       fetch_ring_stat[r].cring_head = cring_head_q[r];
       fetch_ring_stat[r].halted = halted_q[r];

@@ -1,0 +1,404 @@
+// Admission boundaries of tb_cmd, expected outcomes from the interface specification
+
+  // Constraints of the admission check, as the reference model evaluates them one at a time
+  localparam int NEED_STAGE1 = 0;
+  localparam int NEED_STAGE2 = 1;
+  localparam int NEED_STAGE4 = 2;
+  localparam int NEED_STAGE5 = 3;
+  localparam int NEED_ENGINE = 4;
+  localparam int NEED_GRANULES = 5;
+  localparam int NEED_GRAM_BANK = 6;
+  localparam int NEED_SV_BANK = 7;
+  localparam int NEED_U_BANK = 8;
+  localparam int NEED_KINDS = 9;
+  localparam longint NEED_NONE = -(64'sd1 <<< 62);
+
+  // Cycles from the slot strobe that makes a current-slot head known to its admission check,
+  // while admission is idle (interface specification, Admission)
+  localparam longint unsigned LEAD_CHECK_DELAY = 9;
+
+  string need_name[NEED_KINDS] = '{
+      "stage 1",
+      "stage 2",
+      "stage 4",
+      "stage 5",
+      "D&C engine",
+      "granules",
+      "GRAM bank",
+      "SV bank",
+      "U bank"
+  };
+
+  typedef struct {
+    longint unsigned stage_free[5];
+    longint unsigned engine_free[2];
+    longint unsigned granule_free[8];
+    longint unsigned bank_free[3][2];
+    int granule_next;
+    int seq;
+  } ref_table_t;
+
+  function automatic ref_table_t ref_save();
+    ref_table_t t;
+    t.stage_free = ref_stage_free;
+    t.engine_free = ref_engine_free;
+    t.granule_free = ref_granule_free;
+    t.bank_free = ref_bank_free;
+    t.granule_next = ref_granule_next;
+    t.seq = ref_seq;
+    return t;
+  endfunction
+
+  function automatic void ref_load(input ref_table_t t);
+    ref_stage_free = t.stage_free;
+    ref_engine_free = t.engine_free;
+    ref_granule_free = t.granule_free;
+    ref_bank_free = t.bank_free;
+    ref_granule_next = t.granule_next;
+    ref_seq = t.seq;
+  endfunction
+
+  // Earliest release that one constraint allows, against the current reference table
+  function automatic longint ref_need(input job_desc_t d, input int kind);
+    longint offset[5];
+    longint need;
+    int bank;
+    offset[0] = 0;
+    offset[1] = offset[0] + longint'(lat_gram(d.m, d.k));
+    offset[2] = offset[1] + longint'(lat_hh(d.k));
+    offset[3] = offset[2] + longint'(lat_dc(d.k, d.iters));
+    offset[4] = offset[3] + longint'(lat_back(d.k, d.t));
+    bank = ref_seq % 2;
+    need = NEED_NONE;
+    case (kind)
+      NEED_STAGE1: need = longint'(ref_stage_free[0]);
+      NEED_STAGE2: need = longint'(ref_stage_free[1]) - offset[1];
+      NEED_STAGE4: need = longint'(ref_stage_free[3]) - offset[3];
+      NEED_STAGE5: need = longint'(ref_stage_free[4]) - offset[4];
+      NEED_ENGINE: need = longint'(ref_engine_free[bank]) - offset[2];
+      NEED_GRANULES: begin
+        for (int i = 0; i < int'(ceil_div(d.m, M_MAX / 4)); i++) begin
+          longint g;
+          g = longint'(ref_granule_free[(ref_granule_next+i)%8]) + longint'(ref_prefetch_allow);
+          if (g > need) need = g;
+        end
+      end
+      NEED_GRAM_BANK: if (d.out_mask[3]) need = longint'(ref_bank_free[0][bank]);
+      NEED_SV_BANK:
+      if (d.out_mask[0] || d.out_mask[1]) need = longint'(ref_bank_free[1][bank]) - offset[3];
+      NEED_U_BANK: if (d.out_mask[2]) need = longint'(ref_bank_free[2][bank]) - offset[4];
+      default: need = NEED_NONE;
+    endcase
+    return need;
+  endfunction
+
+  function automatic longint unsigned ref_earliest(input job_desc_t d,
+                                                   input longint unsigned not_before);
+    longint earliest;
+    earliest = longint'(not_before);
+    for (int kind = 0; kind < NEED_KINDS; kind++) begin
+      if (ref_need(d, kind) > earliest) earliest = ref_need(d, kind);
+    end
+    return longint'(earliest);
+  endfunction
+
+  // The constraint that alone sets the earliest release, or -1 when two tie
+  function automatic int ref_binding(input job_desc_t d);
+    int best;
+    bit tie;
+    best = 0;
+    tie  = 1'b0;
+    for (int kind = 1; kind < NEED_KINDS; kind++) begin
+      if (ref_need(d, kind) > ref_need(d, best)) begin
+        best = kind;
+        tie  = 1'b0;
+      end else if (ref_need(d, kind) == ref_need(d, best)) begin
+        tie = 1'b1;
+      end
+    end
+    return tie ? -1 : best;
+  endfunction
+
+  function automatic job_desc_t shaped_job(input int unsigned tag, input int unsigned m,
+                                           input int unsigned k, input int unsigned t,
+                                           input int unsigned iters, input logic [3:0] out_mask);
+    job_desc_t d;
+    d = default_job(tag, 0);
+    d.m = m;
+    d.k = k;
+    d.t = t;
+    d.iters = iters;
+    d.out_mask = out_mask;
+    return d;
+  endfunction
+
+  // Releases of the next slot, known together at its strobe
+  task automatic name_next_slot(inout job_desc_t d[$]);
+    logic [31:0] count;
+    rd(R_SLOT_COUNT, count);
+    foreach (d[i]) begin
+      d[i].slot_rel = 1'b1;
+      d[i].slot_id  = 8'(count + 1);
+    end
+  endtask
+
+  // The jobs of ring 0 in order. Every job but the last is placed at its earliest release, and
+  // the last one delta cycles past the earliest release that the constraint under test allows.
+  task automatic boundary_own(input string name, input job_desc_t d[$], input int kind,
+                              input int delta);
+    msv_record_t rec;
+    logic [31:0] count;
+    logic [31:0] slot_time;
+    longint unsigned release_time;
+    int last;
+    bit expect_ok;
+    run_one(name);
+    ring_setup(0);
+    name_next_slot(d);
+    last = d.size() - 1;
+    release_time = 3000;
+    for (int i = 0; i < last; i++) begin
+      release_time = ref_earliest(d[i], release_time);
+      d[i].release_time = release_time;
+      void'(ref_admit(d[i], release_time, 1));
+    end
+    check(ref_binding(d[last]) == kind, $sformatf(
+          "%s: %s alone sets the earliest release", name, need_name[kind]));
+    d[last].release_time = longint'(ref_need(d[last], kind) + longint'(delta));
+    check(d[last].release_time > release_time, {name, ": placed after the others"});
+    expect_ok = ref_admit(d[last], d[last].release_time, 0);
+    check(expect_ok == (delta >= 0), {name, ": reference model agrees"});
+    foreach (d[i]) post(0, d[i]);
+    wait_cycles(100);
+    strobe(count);
+    rd(R_SLOT_TIME_LO, slot_time);
+    foreach (d[i]) begin
+      take_record(rec, 30000);
+      if (i < last || expect_ok) begin
+        expect_ran(rec, d[i], 0, {32'd0, slot_time} + d[i].release_time, $sformatf("%s job %0d",
+                                                                                   name, i));
+      end else begin
+        expect_not_run(rec, d[i], 0, OUTCOME_RELEASE_CONFLICT, {name, ": rejected"});
+      end
+    end
+  endtask
+
+  // A candidate on ring 1 and a later head on ring 0, behind jobs of ring 0 placed at their
+  // earliest releases. The head is placed delta cycles past the earliest release that the
+  // constraint under test allows once the candidate is admitted, and it fits without the
+  // candidate, so the candidate is admitted exactly when delta is not negative.
+  task automatic boundary_whatif(input string name, input job_desc_t prefix[$],
+                                 input job_desc_t candidate, input job_desc_t head,
+                                 input int kind, input int delta);
+    msv_record_t rec;
+    logic [31:0] count;
+    logic [31:0] slot_time;
+    longint unsigned release_time;
+    ref_table_t saved;
+    job_desc_t d[$];
+    bit expect_ok;
+    run_one(name);
+    ring_setup(0);
+    ring_setup(1);
+    d = prefix;
+    d.push_back(candidate);
+    d.push_back(head);
+    name_next_slot(d);
+    release_time = 3000;
+    foreach (prefix[i]) begin
+      release_time = ref_earliest(d[i], release_time);
+      d[i].release_time = release_time;
+      void'(ref_admit(d[i], release_time, 1));
+    end
+    candidate = d[prefix.size()];
+    head = d[prefix.size()+1];
+    candidate.release_time = ref_earliest(candidate, release_time);
+    saved = ref_save();
+    void'(ref_admit(candidate, candidate.release_time, 1));
+    check(ref_binding(head) == kind, $sformatf(
+          "%s: %s alone sets the head's earliest release after the candidate", name,
+          need_name[kind]));
+    head.release_time = longint'(ref_need(head, kind) + longint'(delta));
+    ref_load(saved);
+    check(head.release_time > candidate.release_time, {name, ": candidate has the earlier release"});
+    check(ref_admit(head, head.release_time, 0), {name, ": head fits without the candidate"});
+    expect_ok = (delta >= 0);
+
+    foreach (prefix[i]) post(0, d[i]);
+    post(0, head);
+    post(1, candidate);
+    wait_cycles(100);
+    strobe(count);
+    rd(R_SLOT_TIME_LO, slot_time);
+    foreach (prefix[i]) begin
+      take_record(rec, 30000);
+      expect_ran(rec, d[i], 0, {32'd0, slot_time} + d[i].release_time, $sformatf("%s job %0d",
+                                                                                 name, i));
+    end
+    take_record(rec, 30000);
+    if (expect_ok) begin
+      expect_ran(rec, candidate, 1, {32'd0, slot_time} + candidate.release_time, {
+                 name, ": candidate"});
+    end else begin
+      expect_not_run(rec, candidate, 1, OUTCOME_RELEASE_CONFLICT, {name, ": candidate rejected"});
+    end
+    take_record(rec, 30000);
+    expect_ran(rec, head, 0, {32'd0, slot_time} + head.release_time, {name, ": head"});
+  endtask
+
+  // Every constraint of the candidate's own check, one cycle early, exact and one cycle late
+  task automatic test_own_boundaries();
+    job_desc_t d[$];
+    for (int delta = -1; delta <= 1; delta++) begin
+      string suffix;
+      suffix = $sformatf(" %0d", delta);
+      d = '{shaped_job(500, 128, 1, 1, 1, 4'h0), shaped_job(501, 4, 4, 1, 1, 4'h0)};
+      boundary_own({"own stage 1", suffix}, d, NEED_STAGE1, delta);
+      d = '{shaped_job(502, 64, 4, 1, 1, 4'h8), shaped_job(503, 16, 4, 1, 5, 4'h8)};
+      boundary_own({"own stage 2", suffix}, d, NEED_STAGE2, delta);
+      d = '{shaped_job(504, 4, 3, 1, 5, 4'h7), shaped_job(505, 16, 3, 1, 1, 4'hf)};
+      boundary_own({"own stage 4", suffix}, d, NEED_STAGE4, delta);
+      d = '{shaped_job(506, 128, 1, 1, 1, 4'hc), shaped_job(507, 4, 1, 1, 20, 4'hf)};
+      boundary_own({"own stage 5", suffix}, d, NEED_STAGE5, delta);
+      d = '{
+          shaped_job(508, 4, 2, 1, 5, 4'h3),
+          shaped_job(509, 4, 2, 1, 5, 4'hb),
+          shaped_job(510, 4, 2, 1, 1, 4'h8)
+      };
+      boundary_own({"own engine", suffix}, d, NEED_ENGINE, delta);
+      d = '{
+          shaped_job(511, 65, 1, 1, 5, 4'h8),
+          shaped_job(512, 33, 1, 1, 20, 4'h3),
+          shaped_job(513, 128, 4, 1, 20, 4'h3)
+      };
+      boundary_own({"own granules", suffix}, d, NEED_GRANULES, delta);
+      d = '{
+          shaped_job(514, 4, 1, 1, 5, 4'h8),
+          shaped_job(515, 4, 1, 1, 5, 4'hb),
+          shaped_job(516, 32, 2, 1, 20, 4'hb)
+      };
+      boundary_own({"own GRAM bank", suffix}, d, NEED_GRAM_BANK, delta);
+      d = '{
+          shaped_job(517, 4, 1, 1, 1, 4'h7),
+          shaped_job(518, 4, 1, 1, 1, 4'hc),
+          shaped_job(519, 4, 1, 1, 1, 4'hb)
+      };
+      boundary_own({"own SV bank", suffix}, d, NEED_SV_BANK, delta);
+      d = '{
+          shaped_job(520, 16, 1, 1, 1, 4'hc),
+          shaped_job(521, 4, 1, 1, 5, 4'hb),
+          shaped_job(522, 65, 1, 1, 20, 4'h4)
+      };
+      boundary_own({"own U bank", suffix}, d, NEED_U_BANK, delta);
+    end
+  endtask
+
+  // Every constraint of the check of a higher-priority head, one cycle early, exact and late
+  task automatic test_whatif_boundaries();
+    job_desc_t none[$];
+    for (int delta = -1; delta <= 1; delta++) begin
+      string suffix;
+      suffix = $sformatf(" %0d", delta);
+      boundary_whatif({"what-if stage 1", suffix}, none, shaped_job(530, 4, 1, 1, 20, 4'hf),
+                      shaped_job(531, 32, 1, 1, 5, 4'h7), NEED_STAGE1, delta);
+      boundary_whatif({"what-if stage 2", suffix}, none, shaped_job(532, 4, 2, 1, 1, 4'hb),
+                      shaped_job(533, 4, 2, 1, 1, 4'h3), NEED_STAGE2, delta);
+      boundary_whatif({"what-if stage 4", suffix}, none, shaped_job(534, 4, 3, 1, 5, 4'h3),
+                      shaped_job(535, 4, 3, 1, 1, 4'h0), NEED_STAGE4, delta);
+      boundary_whatif({"what-if stage 5", suffix}, none, shaped_job(536, 16, 1, 1, 20, 4'hb),
+                      shaped_job(537, 4, 1, 1, 20, 4'h7), NEED_STAGE5, delta);
+      boundary_whatif({"what-if engine", suffix}, '{shaped_job(538, 4, 2, 2, 1, 4'hc)},
+                      shaped_job(539, 16, 2, 2, 1, 4'h3), shaped_job(540, 4, 2, 1, 1, 4'h0),
+                      NEED_ENGINE, delta);
+      boundary_whatif({"what-if granules", suffix}, '{shaped_job(541, 33, 1, 1, 5, 4'hb)},
+                      shaped_job(542, 97, 1, 1, 1, 4'hc), shaped_job(543, 65, 1, 1, 5, 4'hc),
+                      NEED_GRANULES, delta);
+      boundary_whatif({"what-if GRAM bank", suffix}, '{shaped_job(544, 16, 1, 1, 1, 4'hc)},
+                      shaped_job(545, 16, 1, 1, 1, 4'h4), shaped_job(546, 4, 1, 1, 5, 4'h8),
+                      NEED_GRAM_BANK, delta);
+      boundary_whatif({"what-if SV bank", suffix}, '{shaped_job(547, 16, 1, 1, 5, 4'hf)},
+                      shaped_job(548, 32, 1, 1, 20, 4'h7), shaped_job(549, 4, 1, 1, 20, 4'h3),
+                      NEED_SV_BANK, delta);
+      boundary_whatif({"what-if U bank", suffix}, '{shaped_job(550, 16, 1, 1, 20, 4'hf)},
+                      shaped_job(551, 32, 1, 1, 1, 4'hb), shaped_job(552, 4, 1, 1, 1, 4'hc),
+                      NEED_U_BANK, delta);
+    end
+  endtask
+
+  // Minimum lead of a current-slot head, counted from the strobe that makes it known
+  task automatic test_lead_boundary();
+    for (int delta = -1; delta <= 1; delta++) begin
+      job_desc_t d[$];
+      msv_record_t rec;
+      logic [31:0] count;
+      logic [31:0] slot_time;
+      string name;
+      name = $sformatf("lead %0d", delta);
+      run_one(name);
+      ring_setup(0);
+      d = '{shaped_job(560, 4, 1, 1, 1, 4'hf)};
+      rd(R_SLOT_COUNT, count);
+      d[0].slot_rel = 1'b1;
+      d[0].slot_id = 8'(count + 1);
+      d[0].release_time = longint'(ref_prefetch_allow) + 32 + LEAD_CHECK_DELAY + longint'(delta);
+      post(0, d[0]);
+      wait_cycles(100);
+      strobe(count);
+      rd(R_SLOT_TIME_LO, slot_time);
+      take_record(rec, 30000);
+      if (delta >= 0) begin
+        expect_ran(rec, d[0], 0, {32'd0, slot_time} + d[0].release_time, name);
+      end else begin
+        expect_not_run(rec, d[0], 0, OUTCOME_RELEASE_CONFLICT, name);
+      end
+    end
+  endtask
+
+  // Completion places: a ring of size 4 holds three records, counting unread records and
+  // the records of jobs already taken
+  task automatic test_place_boundary();
+    job_desc_t d[$];
+    logic [31:0] v;
+    longint unsigned write_start;
+    ring_setup(0);
+    wr(ring_reg(0, RING_CTRL), 0);
+    wr(ring_reg(0, CRING_SIZE), 4);
+    wr(ring_reg(0, RING_CTRL), 1);
+    for (int i = 0; i < 2; i++) begin
+      d.push_back(default_job(570 + i, timebase + 3000));
+      d[i].k = 0;
+      post(0, d[i]);
+    end
+    wait_cycles(400);
+    rd(ring_reg(0, DRING_HEAD), v);
+    check(v == 2, $sformatf("places: two of three places taken, DRING_HEAD %0d", v));
+
+    // Exactly at the limit, then one over
+    d.push_back(default_job(572, timebase + 3000));
+    d[2].k = 0;
+    post(0, d[2]);
+    wait_cycles(400);
+    rd(ring_reg(0, DRING_HEAD), v);
+    check(v == 3, $sformatf("places: the last place taken, DRING_HEAD %0d", v));
+    d.push_back(default_job(573, timebase + 3000));
+    d[3].k = 0;
+    post(0, d[3]);
+    wait_cycles(400);
+    rd(ring_reg(0, DRING_HEAD), v);
+    check(v == 3, $sformatf("places: no fetch without a place, DRING_HEAD %0d", v));
+
+    // One place freed lets exactly one more descriptor in, and not before the write
+    d.push_back(default_job(574, timebase + 3000));
+    d[4].k = 0;
+    post(0, d[4]);
+    wait_cycles(100);
+    write_start = cyc;
+    wr(ring_reg(0, CRING_TAIL), 1);
+    wait_cycles(400);
+    rd(ring_reg(0, DRING_HEAD), v);
+    check(v == 4, $sformatf("places: one freed place, one more descriptor, DRING_HEAD %0d", v));
+    check(rec_log.size() == 4, $sformatf("places: four records, saw %0d", rec_log.size()));
+    if (rec_log.size() == 4) check(rec_log[3].record.tag == 573, "places: the waiting descriptor");
+    check(desc_fetch_cyc.size() == 4 && desc_fetch_cyc[3] > write_start,
+          "places: fetch after the tail write");
+  endtask
