@@ -548,11 +548,13 @@ Admission
   of these hold, and is otherwise rejected with RELEASE_CONFLICT:
 
   * R is at least PREFETCH_ALLOW + 32 cycles ahead of the cycle in which
-    the check is made. A head of the current slot that is selected at once
-    is checked, when admission is idle and no ring refills, in the cycle in
-    which the timebase equals SLOT_TIME + 9, so
-    it is admitted with an offset of PREFETCH_ALLOW + 41 and rejected with
-    PREFETCH_ALLOW + 40.
+    the check is made. When admission is idle and no ring refills, a head
+    that was known before it entered the window is checked in the cycle in
+    which the timebase equals R − ADMIT_WINDOW + 7, and a head of a slot
+    that begins with a strobe is checked when the timebase equals
+    SLOT_TIME + 9. The smallest ADMIT_WINDOW that admits such a head is
+    therefore PREFETCH_ALLOW + 39, and the smallest offset of a
+    current-slot head is PREFETCH_ALLOW + 41.
   * Every stage starts no earlier than the finish of the previous admitted
     job in that stage. For stage 3 this is the previous job on the same
     D&C engine. Engines alternate in admission order.

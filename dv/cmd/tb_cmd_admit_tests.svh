@@ -13,9 +13,11 @@
   localparam int NEED_KINDS = 9;
   localparam longint NEED_NONE = -(64'sd1 <<< 62);
 
-  // Cycles from the slot strobe that makes a current-slot head known to its admission check,
-  // while admission is idle (interface specification, Admission)
+  // Cycle of the admission check while admission is idle and no ring refills (interface
+  // specification, Admission): SLOT_TIME + 9 for a head of a slot that begins with the strobe,
+  // R - ADMIT_WINDOW + 7 for a head that was known before it entered the window
   localparam longint unsigned LEAD_CHECK_DELAY = 9;
+  localparam longint unsigned WINDOW_CHECK_DELAY = 7;
 
   string need_name[NEED_KINDS] = '{
       "stage 1",
@@ -401,4 +403,64 @@
     if (rec_log.size() == 4) check(rec_log[3].record.tag == 573, "places: the waiting descriptor");
     check(desc_fetch_cyc.size() == 4 && desc_fetch_cyc[3] > write_start,
           "places: fetch after the tail write");
+  endtask
+
+  // A head that enters the admission window is checked a fixed number of cycles later, so the
+  // smallest window that still leaves the minimum lead admits it and one cycle less does not
+  task automatic test_window_boundary();
+    for (int delta = -1; delta <= 1; delta++) begin
+      job_desc_t d;
+      msv_record_t rec;
+      longint unsigned window;
+      string name;
+      name = $sformatf("window %0d", delta);
+      run_one(name);
+      window = longint'(ref_prefetch_allow) + 32 + WINDOW_CHECK_DELAY + longint'(delta);
+      wr(R_ADMIT_WINDOW, 32'(window));
+      ring_setup(0);
+      d = shaped_job(580, 4, 1, 1, 1, 4'hf);
+      d.release_time = timebase + 6000;
+      post(0, d);
+      take_record(rec, 30000);
+      if (delta >= 0) begin
+        expect_ran(rec, d, 0, d.release_time, name);
+      end else begin
+        expect_not_run(rec, d, 0, OUTCOME_RELEASE_CONFLICT, name);
+      end
+      wr(R_ADMIT_WINDOW, 8192);
+    end
+  endtask
+
+  // The check of a higher-priority head leaves the lead out. The candidate sits on its own
+  // lead limit and the head two cycles later, so the head no longer has its lead when it is
+  // checked after the candidate, yet it still makes the candidate a conflict. The head then
+  // fails its own lead, because its check comes after the candidate's decision.
+  task automatic test_whatif_lead();
+    job_desc_t candidate;
+    job_desc_t head;
+    msv_record_t rec;
+    logic [31:0] count;
+    logic [31:0] slot_time;
+    ring_setup(0);
+    ring_setup(1);
+    candidate = shaped_job(590, 4, 1, 1, 1, 4'hf);
+    head = shaped_job(591, 4, 1, 1, 1, 4'hf);
+    rd(R_SLOT_COUNT, count);
+    candidate.slot_rel = 1'b1;
+    candidate.slot_id = 8'(count + 1);
+    candidate.release_time = longint'(ref_prefetch_allow) + 32 + LEAD_CHECK_DELAY;
+    head.slot_rel = 1'b1;
+    head.slot_id = 8'(count + 1);
+    head.release_time = candidate.release_time + 2;
+    post(0, head);
+    post(1, candidate);
+    wait_cycles(100);
+    strobe(count);
+    rd(R_SLOT_TIME_LO, slot_time);
+    take_record(rec, 30000);
+    expect_not_run(rec, candidate, 1, OUTCOME_RELEASE_CONFLICT, "what-if lead: candidate");
+    check(rec.release_time == {32'd0, slot_time} + candidate.release_time,
+          "what-if lead: candidate release in the record");
+    take_record(rec, 30000);
+    expect_not_run(rec, head, 0, OUTCOME_RELEASE_CONFLICT, "what-if lead: head");
   endtask

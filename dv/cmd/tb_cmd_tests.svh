@@ -1195,6 +1195,11 @@
     if (chosen("own boundaries")) test_own_boundaries();
     if (chosen("what-if boundaries")) test_whatif_boundaries();
     if (chosen("lead boundary")) test_lead_boundary();
+    if (chosen("window boundary")) test_window_boundary();
+    if (chosen("what-if lead")) begin
+      run_one("what-if lead");
+      test_whatif_lead();
+    end
     if (chosen("place boundary")) begin
       run_one("place boundary");
       test_place_boundary();

@@ -63,7 +63,6 @@ module msv_cmd_fetch
   logic req_valid_q;
   msv_desc_req_t req_q;
 
-  logic [RINGS-1:0] ready;
   logic [RINGS-1:0] want;
   logic [RINGS-1:0] grant;
   logic rsp_ok;
@@ -88,11 +87,10 @@ module msv_cmd_fetch
         unread = ROOM_W'(cring_head_q[r]) + ROOM_W'(cfg.cring_size) - ROOM_W'(cfg.cring_tail);
       end
       needed = unread + ROOM_W'(pending_q[r]) + ROOM_W'(2);
-      ready[r] = cfg.enable && !halted_q[r] && (head_state_q[r] == HEAD_EMPTY)
+      want[r] = cfg.enable && !halted_q[r] && (head_state_q[r] == HEAD_EMPTY)
           && (cfg.dring_size >= RING_IDX_W'(2)) && (cfg.cring_size >= RING_IDX_W'(2))
           && (dring_head_q[r] != cfg.dring_tail) && (needed <= ROOM_W'(cfg.cring_size))
-          && (taken_q < SLOT_COUNT_W'(JOB_SLOTS));
-      want[r] = ready[r] && !req_valid_q;
+          && (taken_q < SLOT_COUNT_W'(JOB_SLOTS)) && !req_valid_q;
     end
   end
 
@@ -285,10 +283,11 @@ module msv_cmd_fetch
           && (head_state_q[r] == HEAD_FULL);
       fetch_admit_head[r].release_time = head_release_q[r];
       fetch_admit_head[r].desc = head_desc_q[r];
-      // A ring that can fetch but is not yet granted counts as refilling, so a lower ring is
-      // never selected in the gap between the take of a head and the next fetch of its ring
+      // A ring that wants to fetch counts as refilling, so nothing is selected in the gap
+      // between the take of a head and the grant of the ring's next fetch. While any request
+      // is pending, its own ring is already in HEAD_FETCH.
       fetch_admit_refilling[r] = (regs_cmd_cfg.ring[r].enable && (head_state_q[r] == HEAD_FETCH))
-          || ready[r];
+          || want[r];
       fetch_ring_stat[r].dring_head = dring_head_q[r];
       fetch_ring_stat[r].cring_head = cring_head_q[r];
       fetch_ring_stat[r].halted = halted_q[r];
