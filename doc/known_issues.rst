@@ -78,7 +78,10 @@ Not built or not run
   not been run. Only the FP operators, msv_dma, msv_hh_store, the Householder lane tree (now msv_fp_lane_tree)
   and msv_reflstore were synthesized alone, at floorplan level.
 * Timing risks seen by reading, not measured: the schedule calculator
-  evaluates all five latency functions in one cycle, the D&C lanes have
+  evaluates all five latency functions in one cycle (a form with constant
+  tables filled by the msv_sched_pkg functions at elaboration was tried and
+  backed out, because Verilator's constant-function evaluation of the tables
+  did not finish a lint of msv_cmd in 15 minutes), the D&C lanes have
   one-cycle 32-way selects, the sort network has two comparator stages per
   register, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 mux from
   its lanes.
@@ -87,8 +90,11 @@ Not built or not run
   engines), and the Householder lane banks are flops.
 * Coverage (90% of lines and branches) is not measured, and formal proofs
   are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
-  K_MAX = 4 (depths 20, 16 and 14), and after the bus-error port change its
-  harnesses were updated but the proofs were not re-run.
+  K_MAX = 4 (depths 20, 16 and 14). In its last run on a heavily loaded
+  machine the fetch proof (depth 16) and the three cover checks passed,
+  while the jobs proof (depth 20, reached depth 17) and the admit proof
+  (depth 14, reached depth 11) hit the runner's 1,500-second time-out. An
+  undecided proof counts as failed, so both stand as open.
 * ``make elab`` flattens only the K_MAX = 8 and 16 builds. The default
   build is checked module by module (12 GB), and the M_MAX = 32 and 64
   builds are not elaborated by Yosys, only linted.

@@ -174,6 +174,31 @@ module tb_cmd;
       .ub_cmd_job             (ub_cmd_job)
   );
 
+  // Schedule calculator alone, for the sweep over every job shape
+  logic sweep_valid = 1'b0;
+  msv_desc_t sweep_desc = '0;
+  logic [CYCLE_W-1:0] sweep_release = '0;
+  logic [31:0] sweep_prefetch_allow = '0;
+  logic [31:0] sweep_write_allow = '0;
+  logic sweep_out_valid;
+  msv_sched_t sweep_sched;
+
+  msv_cmd_calc u_calc_sweep (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .calc_flush               (1'b0),
+      .admit_calc_valid         (sweep_valid),
+      .admit_calc_desc          (sweep_desc),
+      .admit_calc_release       (sweep_release),
+      .admit_calc_prefetch_allow(sweep_prefetch_allow),
+      .admit_calc_write_allow   (sweep_write_allow),
+      .calc_admit_valid         (sweep_out_valid),
+      .calc_admit_sched         (sweep_sched)
+  );
+
+  msv_sched_t sweep_seen[$];
+  always @(posedge clk) if (sweep_out_valid) sweep_seen.push_back(sweep_sched);
+
   // Checks
   int passed = 0;
   int failed = 0;

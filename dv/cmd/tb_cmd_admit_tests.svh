@@ -464,3 +464,87 @@
     take_record(rec, 30000);
     expect_not_run(rec, head, 0, OUTCOME_RELEASE_CONFLICT, "what-if lead: head");
   endtask
+
+  // Schedule of one job from the msv_sched_pkg latencies and the drain bounds, summed directly
+  function automatic msv_sched_t expected_sched(input msv_desc_t d, input logic [CYCLE_W-1:0] r,
+                                                input logic [31:0] prefetch_allow,
+                                                input logic [31:0] write_allow);
+    msv_sched_t e;
+    int unsigned m;
+    int unsigned k;
+    int unsigned t;
+    m = int'(d.m);
+    k = int'(d.k);
+    t = int'(d.t);
+    e = '0;
+    e.stage1_start = r;
+    e.stage2_start = e.stage1_start + CYCLE_W'(lat_gram(m, k));
+    e.stage3_start = e.stage2_start + CYCLE_W'(lat_hh(k));
+    e.stage4_start = e.stage3_start + CYCLE_W'(lat_dc(k, int'(d.iters)));
+    e.stage5_start = e.stage4_start + CYCLE_W'(lat_back(k, t));
+    e.stage5_finish = e.stage5_start + CYCLE_W'(lat_ub(m, k, t));
+    e.gram_end = e.stage2_start + CYCLE_W'(drain_cycles(beats_gram(d.k))) + CYCLE_W'(write_allow);
+    e.sv_end = e.stage5_start + CYCLE_W'(drain_cycles(
+        beats_sv(d.k, d.t, d.out_mask[OUT_SIGMA], d.out_mask[OUT_V])
+    )) + CYCLE_W'(write_allow);
+    e.u_end = e.stage5_finish + CYCLE_W'(drain_cycles(beats_u(d.m, d.t, d.u_int16)))
+        + CYCLE_W'(write_allow);
+    e.lead_limit = r - CYCLE_W'(prefetch_allow) - CYCLE_W'(32);
+    e.prefetch_limit = r - CYCLE_W'(prefetch_allow);
+    e.granules = 3'((m + GRANULE_ROWS - 1) / GRANULE_ROWS);
+    e.want_gram = d.out_mask[OUT_GRAM];
+    e.want_sv = d.out_mask[OUT_SIGMA] || d.out_mask[OUT_V];
+    e.want_u = d.out_mask[OUT_U];
+    return e;
+  endfunction
+
+  // Every valid (M, K, T), with the iteration count, output mask, U format, release and
+  // allowances varied from job to job, one job a cycle through the calculator
+  task automatic test_calc_sweep();
+    msv_sched_t expected[$];
+    int jobs;
+    int wrong;
+    jobs  = 0;
+    wrong = 0;
+    sweep_seen.delete();
+    for (int unsigned k = 1; k <= K_MAX; k++) begin
+      for (int unsigned m = k; m <= M_MAX; m++) begin
+        for (int unsigned t = 1; t <= k; t++) begin
+          msv_desc_t d;
+          logic [CYCLE_W-1:0] r;
+          logic [31:0] prefetch_allow;
+          logic [31:0] write_allow;
+          d = '0;
+          d.m = 8'(m);
+          d.k = 8'(k);
+          d.t = 8'(t);
+          d.iters = 5'(1 + jobs % ITERS_MAX);
+          d.out_mask = 4'(jobs % 16);
+          d.u_int16 = jobs[4];
+          r = {$urandom, $urandom};
+          prefetch_allow = $urandom_range(0, 1 << 20);
+          write_allow = $urandom_range(0, 1 << 20);
+          expected.push_back(expected_sched(d, r, prefetch_allow, write_allow));
+          @(posedge clk);
+          sweep_valid <= 1'b1;
+          sweep_desc <= d;
+          sweep_release <= r;
+          sweep_prefetch_allow <= prefetch_allow;
+          sweep_write_allow <= write_allow;
+          jobs++;
+        end
+      end
+    end
+    @(posedge clk);
+    sweep_valid <= 1'b0;
+    wait_cycles(20);
+    check(sweep_seen.size() == jobs, $sformatf("calc sweep: %0d of %0d results", sweep_seen.size(),
+                                               jobs));
+    foreach (sweep_seen[i]) begin
+      if (i < expected.size() && sweep_seen[i] != expected[i]) begin
+        if (wrong < 5) $display("  calc sweep job %0d: seen %p expected %p", i, sweep_seen[i], expected[i]);
+        wrong++;
+      end
+    end
+    check(wrong == 0, $sformatf("calc sweep: %0d of %0d schedules wrong", wrong, jobs));
+  endtask

@@ -1192,6 +1192,10 @@
       run_one("what-if rings close");
       test_whatif_rings(296, 2641, 3609, 10);
     end
+    if (chosen("calc sweep")) begin
+      run_one("calc sweep");
+      test_calc_sweep();
+    end
     if (chosen("own boundaries")) test_own_boundaries();
     if (chosen("what-if boundaries")) test_whatif_boundaries();
     if (chosen("lead boundary")) test_lead_boundary();
