@@ -22,10 +22,20 @@ Failing tests
    * - ``tb/rings/1``
      - Three lower-priority candidates are rejected with RELEASE_CONFLICT
        although the higher-priority heads would still fit. The releases are
-       296, 2,641 and 3,609 cycles apart, so several constraints of the
-       what-if check sit exactly on their limits, and a one-cycle error in
-       the check is suspected. The same four jobs spaced further apart are
-       admitted (msv_cmd unit test ``what-if rings``).
+       296, 2,641 and 3,609 cycles apart. Part of the cause was a ring 0
+       head admitted while lower rings were still fetching their heads, and
+       selection now waits for every refill (interface specification,
+       Selection). On a K_MAX 8 build the same seed then rejects 5 jobs
+       instead of 7 (job 0 on ring 3 and four ring 2 jobs), so a second
+       cause remains. The default build has not been re-run.
+   * - ``cmd`` (random stream)
+     - With the schedule calculator sweep run ahead of it, the random draws
+       of the msv_cmd unit test ``random stream`` changed and job 23 of 24
+       gets no record (record time-out, no head left, DRING_TAIL 8). The
+       test posts 24 descriptors into a ring of 16 entries, so an
+       overwritten descriptor of the test itself is suspected, but the
+       selection rule changed in the same period and the cause is not
+       confirmed.
    * - ``tb/slow_writes/1``
      - Data corruption under slow memory. With write responses slower than
        the drain bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) has
