@@ -144,14 +144,14 @@ and ``make mutants`` runs them all in CI.
 
    * - Result
      - Rows
-   * - Killed (26)
-     - M01, M04, M05, M06, M07, M09, M10, M11, M12, M13, M14, M15, M16,
-       M19, M20, M21, M23, M24, M25, M26, M27, M28, M29, M30, M31, M32
+   * - Killed (28)
+     - M01, M02, M03, M04, M05, M06, M07, M09, M10, M11, M12, M13, M14, M15,
+       M16, M19, M20, M21, M23, M24, M25, M26, M27, M28, M29, M30, M31, M32
+       (M02 by the cmd-test case ``window 0``, M03 by ``what-if lead``)
    * - Equivalent, waived (1)
      - M18 (reason in ``dv/mutants/waivers.txt``)
-   * - Surviving, test still missing (4)
-     - M02 (eligibility window boundary), M03 (lead check in the what-if
-       fit), M08 (record slot full out of reset), M22 (undecided on the
-       default build); reasons in ``dv/mutants/known_survivors.txt``
+   * - Surviving, test still missing (2)
+     - M08 (record slot full out of reset), M22 (undecided on the default
+       build); reasons in ``dv/mutants/known_survivors.txt``
 
 A surviving row that is not listed fails ``make mutants``.
