@@ -24,10 +24,12 @@ Failing tests
    * - ``tb/default/rings/1``
      - Three lower-priority candidates are rejected with RELEASE_CONFLICT
        although the higher-priority heads would still fit. The releases are
-       296, 2,641 and 3,609 cycles apart, so several constraints of the
-       what-if check sit exactly on their limits, and a one-cycle error in
-       the check is suspected. The same four jobs spaced further apart are
-       admitted (msv_cmd unit test ``what-if rings``).
+       296, 2,641 and 3,609 cycles apart. Part of the cause was a ring 0
+       head admitted while lower rings were still fetching their heads, and
+       selection now waits for every refill (interface specification,
+       Selection). On a K_MAX 8 build the same seed then rejects 5 jobs
+       instead of 7 (job 0 on ring 3 and four ring 2 jobs), so a second
+       cause remains. The default build has not been re-run.
    * - ``tb/default/slow_writes/1``
      - Data corruption under slow memory, fixed in the RTL but not yet
        confirmed by this test. With write responses slower than the drain
@@ -82,6 +84,14 @@ Failing tests
        runs is exact, and the one-ring runs (``+RINGS=1``) pass on both
        builds. The four-ring runs of the other builds were not run, and
        they are expected to fail in the same way until the check is fixed.
+   * - ``cmd`` (random stream)
+     - With the schedule calculator sweep run ahead of it, the random draws
+       of the msv_cmd unit test ``random stream`` changed and job 23 of 24
+       gets no record (record time-out, no head left, DRING_TAIL 8). The
+       test posts 24 descriptors into a ring of 16 entries, so an
+       overwritten descriptor of the test itself is suspected, but the
+       selection rule changed in the same period and the cause is not
+       confirmed.
 
 Missed targets
 --------------
@@ -128,7 +138,10 @@ Not built or not run
   on the synthesized netlist (Synthesis, section Units of the default
   build).
   ``make pnr`` and the gate-level check from X in Icarus have not been run.
-* Timing risks seen by reading, not measured: the D&C lanes have one-cycle
+* Timing risks seen by reading, not measured: the schedule calculator
+  evaluates all five latency functions in one cycle (it met 3 ns with 663 ps
+  of slack in the unit synthesis, and a form with constant tables was backed
+  out because Verilator did not finish evaluating them), the D&C lanes have one-cycle
   32-way selects, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 select
   of its lanes' outputs.
 * Area is large and unmeasured at the top level. Each D&C lane has 18 FP
@@ -140,8 +153,11 @@ Not built or not run
   flops.
 * Coverage (90% of lines and branches) is not measured, and formal proofs
   are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
-  K_MAX = 4 (depths 20, 16 and 14), and after the bus-error port change its
-  harnesses were updated but the proofs were not re-run.
+  K_MAX = 4 (depths 20, 16 and 14). In its last run on a heavily loaded
+  machine the fetch proof (depth 16) and the three cover checks passed,
+  while the jobs proof (depth 20, reached depth 17) and the admit proof
+  (depth 14, reached depth 11) hit the runner's 1,500-second time-out. An
+  undecided proof counts as failed, so both stand as open.
 * ``make elab`` flattens only the K_MAX = 8 and 16 builds. The three
   K_MAX = 32 builds (default, M_MAX = 32 and 64) are checked module by
   module, so a loop that crosses units and exists only at K_MAX = 32
@@ -179,14 +195,14 @@ and ``make mutants`` runs them all in CI.
 
    * - Result
      - Rows
-   * - Killed (26)
-     - M01, M04, M05, M06, M07, M09, M10, M11, M12, M13, M14, M15, M16,
-       M19, M20, M21, M23, M24, M25, M26, M27, M28, M29, M30, M31, M32
+   * - Killed (28)
+     - M01, M02, M03, M04, M05, M06, M07, M09, M10, M11, M12, M13, M14, M15,
+       M16, M19, M20, M21, M23, M24, M25, M26, M27, M28, M29, M30, M31, M32
+       (M02 by the cmd-test case ``window 0``, M03 by ``what-if lead``)
    * - Equivalent, waived (1)
      - M18 (reason in ``dv/mutants/waivers.txt``)
-   * - Surviving, test still missing (4)
-     - M02 (eligibility window boundary), M03 (lead check in the what-if
-       fit), M08 (record slot full out of reset, whose new check fails on
+   * - Surviving, test still missing (2)
+     - M08 (record slot full out of reset, whose new check fails on
        the mutated default build but whose runner rerun timed out), M22
        (extra Q RAM reads in the merge multiply, not seen by any group of
        the K_MAX = 8 D&C test and not run on the default build); reasons in

@@ -178,6 +178,31 @@ module tb_cmd;
       .ub_cmd_job             (ub_cmd_job)
   );
 
+  // Schedule calculator alone, for the sweep over every job shape
+  logic sweep_valid = 1'b0;
+  msv_desc_t sweep_desc = '0;
+  logic [CYCLE_W-1:0] sweep_release = '0;
+  logic [31:0] sweep_prefetch_allow = '0;
+  logic [31:0] sweep_write_allow = '0;
+  logic sweep_out_valid;
+  msv_sched_t sweep_sched;
+
+  msv_cmd_calc u_calc_sweep (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .calc_flush               (1'b0),
+      .admit_calc_valid         (sweep_valid),
+      .admit_calc_desc          (sweep_desc),
+      .admit_calc_release       (sweep_release),
+      .admit_calc_prefetch_allow(sweep_prefetch_allow),
+      .admit_calc_write_allow   (sweep_write_allow),
+      .calc_admit_valid         (sweep_out_valid),
+      .calc_admit_sched         (sweep_sched)
+  );
+
+  msv_sched_t sweep_seen[$];
+  always @(posedge clk) if (sweep_out_valid) sweep_seen.push_back(sweep_sched);
+
   // Checks
   int passed = 0;
   int failed = 0;
@@ -248,6 +273,7 @@ module tb_cmd;
   } desc_pending_t;
   desc_pending_t desc_q[$];
   int desc_latency = 20;
+  longint unsigned desc_fetch_cyc[$];
 
   always @(posedge clk) begin
     dma_cmd_desc_rsp_valid <= 1'b0;
@@ -266,6 +292,7 @@ module tb_cmd;
       if (p.rsp.bus_error) report_buserr(cmd_dma_desc_req.addr, 2'd0, int'(cmd_dma_desc_req.ring));
       p.rsp.desc = raw;
       desc_q.push_back(p);
+      desc_fetch_cyc.push_back(cyc);
     end
     if (desc_q.size() != 0 && desc_q[0].due <= cyc) begin
       dma_cmd_desc_rsp <= desc_q[0].rsp;
@@ -688,6 +715,7 @@ module tb_cmd;
   endfunction
 
   `include "tb_cmd_tests.svh"
+  `include "tb_cmd_admit_tests.svh"
 
   initial begin
     $display("tb_cmd: start");
@@ -696,12 +724,16 @@ module tb_cmd;
     $finish;
   end
 
-  // Cycle watchdog
-  initial begin
-    #(10 * 400000);
-    $display("FAIL watchdog");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
+  // Cycle watchdog of each test
+  localparam longint unsigned TEST_CYCLE_LIMIT = 400000;
+  longint unsigned test_start_cyc = 0;
+
+  always @(posedge clk) begin
+    if (cyc - test_start_cyc > TEST_CYCLE_LIMIT) begin
+      $display("FAIL watchdog");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
   end
 
 endmodule

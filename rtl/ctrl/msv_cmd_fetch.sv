@@ -283,7 +283,11 @@ module msv_cmd_fetch
           && (head_state_q[r] == HEAD_FULL);
       fetch_admit_head[r].release_time = head_release_q[r];
       fetch_admit_head[r].desc = head_desc_q[r];
-      fetch_admit_refilling[r] = regs_cmd_cfg.ring[r].enable && (head_state_q[r] == HEAD_FETCH);
+      // A ring that wants to fetch counts as refilling, so nothing is selected in the gap
+      // between the take of a head and the grant of the ring's next fetch. While any request
+      // is pending, its own ring is already in HEAD_FETCH.
+      fetch_admit_refilling[r] = (regs_cmd_cfg.ring[r].enable && (head_state_q[r] == HEAD_FETCH))
+          || want[r];
       fetch_ring_stat[r].dring_head = dring_head_q[r];
       fetch_ring_stat[r].cring_head = cring_head_q[r];
       fetch_ring_stat[r].halted = halted_q[r];
