@@ -427,10 +427,13 @@ is the checker of ``msv_dcvec_lane``, which binds to bit selects of the
 lane's internal arrays. Verilator 5.052 rejects that inside a hierarchical
 block, so it runs in the D&C unit test only. ``TB_CHECKERS=none`` builds a
 library without them in ``build/tb/<build>_nocheckers``, for comparing
-simulation speed. The testbench raises rst_n at time zero and drops it one
-time step later, because a flop with an asynchronous reset takes the reset
-only on an edge of rst_n in simulation, and a run that held rst_n low from
-time zero started the checkers on unreset state.
+simulation speed. The testbench turns assertions off at time zero and on
+again after the second clock edge under reset. A flop with an asynchronous
+reset that starts from a random value takes the reset only at an edge in
+simulation, and rst_n is low from time zero, so the state sampled at the
+first edge is not yet reset. Without this, reset assertions of
+``msv_regs_chk`` and ``msv_cmd_chk`` fired in the first cycles of some
+seeds.
 
 ``+SLACK=<n>`` moves every release that a test places at the earliest
 admissible cycle n cycles later, which helps to bound an unexpected

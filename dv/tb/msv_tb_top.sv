@@ -13,6 +13,16 @@ module msv_tb_top;
     forever #1.5 clk = ~clk;
   end
 
+  // The checkers wait for the first clock edge under reset. A flop with an asynchronous reset
+  // that starts from a random value takes the reset only at an edge in simulation, and rst_n is
+  // low from time zero, so the state sampled at the first edge is not yet reset.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   msv_top dut (
       .clk        (clk),
       .rst_n      (sys.rst_n),

@@ -3,13 +3,12 @@
 TB_DIR := dv/tb
 TB_BUILDS := default k8 k16 m32 m64
 BUILD ?= default
-# Bound checkers are left out by default. Some fire in the first two cycles of a run, because
-# rst_n is low from time zero and the reset flops see no falling edge before the first clock.
-# TB_CHECKERS=all takes every checker but the msv_dcvec_lane one, which binds to bit selects of
-# the lane's own arrays and Verilator 5.052 rejects that inside a hierarchical block.
-TB_CHECKERS ?=
+# Every bound checker but the msv_dcvec_lane one, which binds to bit selects of the lane's own
+# arrays and Verilator 5.052 rejects that inside a hierarchical block. TB_CHECKERS=none leaves
+# them out, for comparing simulation speed only.
+TB_CHECKERS ?= all
 TB_CHECKER_FILES := $(if $(filter all,$(TB_CHECKERS)),$(filter-out rtl/dc/msv_dcvec_lane_chk.sv,$(CHECKERS)))
-TB_BUILD := build/tb/$(BUILD)$(if $(TB_CHECKER_FILES),_checkers)
+TB_BUILD := build/tb/$(BUILD)$(if $(TB_CHECKER_FILES),,_nocheckers)
 TB_BIN := $(TB_BUILD)/obj/msv_tb_top
 TB_DUT := $(TB_BUILD)/dut
 TB_RTL_F := rtl/builds/msv_$(BUILD).f
