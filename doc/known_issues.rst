@@ -167,14 +167,9 @@ Not built or not run
   ``mixed_iters``) are in the regression list but were not run before this
   landing, because their testbenches could not be built in time. They ran
   on the K_MAX 8 and K_MAX 16 builds only.
-* No test makes a read and a write error arrive in the same cycle (the
-  write is reported and the read dropped), and the AXI memory models
-  interleave the two read IDs only at burst boundaries.
 * A counter increment in the same cycle as its clear is covered by the
   msv_cmd unit test, not at the top level, because that cycle cannot be
   seen at the ports.
-* Channel-read and export-write bus errors report ring 0 in BUSERR_INFO,
-  because those requests do not carry the ring.
 * ``msv_cmd_jobs.sv`` (661 lines) is past the house split size of about
   600 lines of logic.
 * The time of a whole CI run after the build changes is not measured

@@ -38,10 +38,18 @@ def read_reasons(name):
 
 
 def test_command(name):
+    """The regression entry of that name, or else every entry named name-<group>, in order."""
+    entries = []
     for line in open(os.path.join(ROOT, "dv", "regress.list")):
         line = line.split("#", 1)[0].strip()
-        if line and line.split(":", 1)[0].strip() == name:
-            return line.split(":", 1)[1].strip()
+        if line:
+            entries.append((line.split(":", 1)[0].strip(), line.split(":", 1)[1].strip()))
+    for entry, command in entries:
+        if entry == name:
+            return command
+    group = [command for entry, command in entries if entry.startswith(name + "-")]
+    if group:
+        return " && ".join(group)
     raise SystemExit("catching test %s is not in dv/regress.list" % name)
 
 
