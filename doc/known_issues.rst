@@ -84,14 +84,15 @@ Failing tests
        runs is exact, and the one-ring runs (``+RINGS=1``) pass on both
        builds. The four-ring runs of the other builds were not run, and
        they are expected to fail in the same way until the check is fixed.
-   * - ``cmd`` (random stream)
-     - With the schedule calculator sweep run ahead of it, the random draws
-       of the msv_cmd unit test ``random stream`` changed and job 23 of 24
-       gets no record (record time-out, no head left, DRING_TAIL 8). The
-       test posts 24 descriptors into a ring of 16 entries, so an
-       overwritten descriptor of the test itself is suspected, but the
-       selection rule changed in the same period and the cause is not
-       confirmed.
+   * - ``cmd`` (random stream, other seeds)
+     - Run alone (``+TEST=random stream``) on seeds 1 to 120, 16 seeds end
+       with one to three jobs rejected with RELEASE_CONFLICT that the
+       reference model of the test expects to run, although their
+       descriptors were posted thousands of cycles before their release.
+       The reference model does not count the eight job slots, so a head
+       that waits for a slot until its release is too close is suspected,
+       but this has not been checked. Seed 7, which ``make cmd-test`` runs,
+       passes.
 
 Missed targets
 --------------

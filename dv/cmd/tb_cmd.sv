@@ -519,7 +519,7 @@ module tb_cmd;
     end
   end
 
-  bit apb_busy = 1'b0;
+  semaphore apb_lock = new(1);
 
   // Sampled in the middle of the access phase
   logic [31:0] apb_rd_sample;
@@ -545,9 +545,8 @@ module tb_cmd;
   task automatic apb_access(input logic [11:0] addr, input bit write, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
     // One access at a time when several test threads use the bus
+    apb_lock.get(1);
     @(posedge clk);
-    while (apb_busy) @(posedge clk);
-    apb_busy = 1'b1;
     apb_paddr <= addr;
     apb_pwrite <= write;
     apb_pwdata <= wdata;
@@ -562,7 +561,7 @@ module tb_cmd;
     err = apb_err_sample;
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
-    apb_busy = 1'b0;
+    apb_lock.put(1);
   endtask
 
 
