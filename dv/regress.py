@@ -128,16 +128,16 @@ def main():
         tests = [entry for entry in tests if re.search(args.only, entry[0])]
     known = read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
 
-    # Shared builds one at a time, then the testbenches two at a time. Tests start only when
-    # every build is done, because a unit test may compile a large model of its own (the
-    # default-build D&C testbench needs about 14 GB) and the machine has 23 GB.
+    # The model library first, because other builds link it. Then the long D&C unit-test build
+    # (about 4 GB) beside the testbenches, which build two at a time (about 1 GB each). Tests
+    # start only when every build is done, to bound memory beside a Yosys elaboration.
     failed = []
-    shared = [entry for entry in builds if not entry[0].startswith("tb-build-")]
-    tb_builds = [entry for entry in builds if entry[0].startswith("tb-build-")]
-    for name, ok, seconds, output in map(run_build, shared):
+    first = [entry for entry in builds if entry[0] == "model-lib"]
+    rest = [entry for entry in builds if entry[0] != "model-lib"]
+    for name, ok, seconds, output in map(run_build, first):
         report_build(name, ok, seconds, output, failed)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.build_jobs)) as builder:
-        for name, ok, seconds, output in builder.map(run_build, tb_builds):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.build_jobs) + 1) as builder:
+        for name, ok, seconds, output in builder.map(run_build, rest):
             report_build(name, ok, seconds, output, failed)
 
     # A run of a testbench that did not build fails without starting, so make does not
