@@ -15,12 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``tb/default/latency/1``
-     - The schedule now gives 5,843 cycles for M=64, K=16, T=16, iters=10,
-       inside the cap of 6,000, and the D&C engine meets the new lat_dc in
-       its unit test. The top-level test has not been run since, because it
-       needs the default top-level testbench build, so it stays listed until
-       it passes.
    * - ``tb/default/rings/1``
      - Three lower-priority candidates are rejected with RELEASE_CONFLICT
        although the higher-priority heads would still fit. The releases are
@@ -30,21 +24,6 @@ Failing tests
        Selection). On a K_MAX 8 build the same seed then rejects 5 jobs
        instead of 7 (job 0 on ring 3 and four ring 2 jobs), so a second
        cause remains. The default build has not been re-run.
-   * - ``tb/default/slow_writes/1``
-     - Data corruption under slow memory, fixed in the RTL but not yet
-       confirmed by this test. With write responses slower than the drain
-       bound, job 3 (M=128, K=4, T=4, iters=1, all outputs) had 120 of its
-       512 U words written with data of a newer job and 216 missing, where
-       the specification allows missing words with WRITE_OVERRUN but no beat
-       of a newer job. The cause was in msv_cmd. The late WRITE_OVERRUN
-       response of job 1's U export, whose aborted bursts were still
-       draining, released the reservation tracker of that U bank, which job 3
-       held by then. Job 3's export was therefore not stopped at the end of
-       its reservation and kept reading the bank while job 5's U builder
-       rewrote it. The faster U builder made this visible, because it brings
-       job 3's export request closer to job 1's abort. A tracker is now
-       released only by a response of the job it tracks. The test stays on
-       this list until it passes on the default build.
    * - ``tb/k8/overrun_gram/1``
      - A job whose only export overran before issuing any beat posts a
        wb_time although no write response arrived. The specification
@@ -61,18 +40,9 @@ Failing tests
        slow R channel needed more than PREFETCH_ALLOW, which the test now
        raises. None has been rerun on the default build since, because the
        build did not get its turn in time. ``stall_w`` passed there.
-   * - ``dc-default-short-after-long``
-     - Data corruption in the D&C stage, fixed in the RTL but not yet
-       confirmed on the default build. A K = 1 job can reach the stage
-       ``lat_hh(1)`` = 4 cycles after the previous job, which the schedule
-       allows, while the other engine was still copying the earlier job's
-       T. Both engines then read the T buffer in one cycle and the earlier
-       job's Λ and Q_D were wrong (72 of 72 words at K = 8). The K_MAX = 8
-       test now passes. The test stays on this list until it passes on the
-       default build.
-   * - ``tb/k8/random/1/JOBS=12``, ``tb/k8/random/2/JOBS=8_RESET=1``,
-       ``tb/k16/random/1/JOBS=12``, ``tb/k16/random/2/JOBS=8_RESET=1``,
-       the eight four-ring runs ``tb/k8/random/3`` to ``tb/k8/random/10``
+   * - ``tb/<build>/random/1/JOBS=12`` on k8, k16 and m32,
+       ``tb/<build>/random/2/JOBS=8_RESET=1`` on every build, the eight
+       four-ring runs ``tb/k8/random/3`` to ``tb/k8/random/10``
        (``JOBS=24``), ``tb/k8/rings/1``
      - The same priority fault as ``tb/default/rings/1``, found by the
        four-ring runs of ``random``. Their releases are placed so that every
@@ -81,9 +51,8 @@ Failing tests
        lower-priority candidates get RELEASE_CONFLICT. In ``random`` seed 1
        on the K_MAX 8 build the ring 2 head that follows the rejected ring 3
        job sits exactly at the limit of its Σ/V export bank. Every job that
-       runs is exact, and the one-ring runs (``+RINGS=1``) pass on both
-       builds. The four-ring runs of the other builds were not run, and
-       they are expected to fail in the same way until the check is fixed.
+       runs is exact, and the one-ring runs (``+RINGS=1``) pass on every
+       build. Seed 1 passes on the default and M_MAX 64 builds.
    * - ``cmd`` (random stream, other seeds)
      - Run alone (``+TEST=random stream``) on seeds 1 to 120, 16 seeds end
        with one to three jobs rejected with RELEASE_CONFLICT that the
@@ -105,24 +74,46 @@ Missed targets
      - Required
      - Best figure
      - Measured by
-   * - Latency at M=64, K=16, T=16, iters=10, measured at the top level
-     - 6,000 cycles
-     - 5,843 cycles in the schedule table, top-level test not re-run
-     - ``make schedule``, top-level test ``latency``
-   * - Latency with zero spread over 2,000 random and 200 degenerate channels
-     - zero spread
-     - zero spread over the jobs of the regression only
-     - ``make tb-latency`` was not run at the full counts, because the
-       full-size simulation runs at about 700 cycles a second
+   * - Latency with zero spread over 2,000 random and 200 degenerate
+       channels, at both cap shapes
+     - zero spread at the full counts
+     - zero spread over 1,375 jobs at M=64 K=16 and 825 at M=K=T=32, not yet the full counts
+     - ``make tb-latency`` (parts of it, see below)
+   * - CI time
+     - about 30 minutes
+     - not measured whole, see below
+     - ``.ci/run``
 
-The latency at M=64, K=16 was attacked three times: the U builder was
-widened to whole beats and up to four columns a pass, msv_back writes V
-four words a cycle, the D&C phases were overlapped (3,946 to 3,581 cycles),
-and then the D&C close-pole step was cut from 30 to 17 cycles, the weight
-sum moved beside the tree and each secular iteration overlapped with the
-next (3,581 to 3,213 cycles). The D&C stage is still about 360 cycles over
-its plan at K=16, mostly in the 40 secular iterations. The cap for M=K=32
-(12,000 cycles) is met at 10,810.
+The latency cap is met. The schedule gives 5,843 cycles at M=64, K=16,
+T=16, iters=10 (cap 6,000) and 10,810 at M=K=T=32 (cap 12,000), and the
+top-level test ``latency`` measures 5,843 on every job it runs. The D&C
+stage was cut twice in the end: first by overlapping its phases (3,946 to
+3,581 cycles), then by a 17-cycle close-pole step, the weight bound formed
+beside the deflation tree and secular iterations that start on the last
+operands of the one before (3,581 to 3,213 cycles). The stage is still
+about 360 cycles over its plan at K=16, mostly in the 40 secular
+iterations, so the margin under the cap is 157 cycles.
+
+``make tb-latency`` splits each shape into eight parts of 250 random and
+25 degenerate channels. It ran once, on a machine shared with a CI run,
+on RTL that differs from this landing only in the D&C lanes' reciprocals
+(now formed on the dividers, the same values bit for bit) and in the
+selection rule of msv_cmd, which changes admission but no latency.
+Five of the eight parts at M=64, K=16 (1,250 random and 125 degenerate
+channels) and three of the eight at M=K=T=32 (750 and 75) finished before
+the end of the landing, every job at its table latency (5,843 and 10,810
+cycles) with zero spread. The other eight parts had not finished, so the
+full counts are still open.
+
+The CI run of this landing was measured on the same shared machine, with
+the latency run beside it, and with the steps partly overlapped by hand
+while ``.ci/run`` itself was being changed to run elaboration beside the
+regression. Lint took 216 s. Elaboration of the five builds took 2,465 s
+(the three K_MAX 32 builds about 10 to 13 minutes each, one at a time).
+``make test`` took 3,784 s, of which the default-build D&C unit-test model
+took 1,063 s before any testbench started (it now builds beside them).
+``make mutants`` had not finished when the landing closed. On an idle
+machine we expect about 80 to 100 minutes in all, well over the aim.
 
 Not built or not run
 --------------------
@@ -163,27 +154,21 @@ Not built or not run
   K_MAX = 32 builds (default, M_MAX = 32 and 64) are checked module by
   module, so a loop that crosses units and exists only at K_MAX = 32
   would not be found.
-* The top-level runs of the M_MAX 32, M_MAX 64 and default builds that
-  draw over the whole range (``random``, ``corners``, ``u_int16``,
-  ``mixed_iters``) are in the regression list but were not run before this
-  landing, because their testbenches could not be built in time. They ran
-  on the K_MAX 8 and K_MAX 16 builds only.
 * A counter increment in the same cycle as its clear is covered by the
   msv_cmd unit test, not at the top level, because that cycle cannot be
   seen at the ports.
 * ``msv_cmd_jobs.sv`` (661 lines) is past the house split size of about
   600 lines of logic.
-* The time of a whole CI run after the build changes is not measured
-  yet. Elaboration of the three K_MAX = 32 builds runs one at a time and
-  is the step furthest from the half-hour aim.
-
 Mutants
 -------
 
 The table ``dv/mutants/mutants.tsv`` holds 31 deliberate test bugs. One row
 left the table when the D&C phase change rewrote its line, and a later draw
-added two. Every row was run against its catching test in this landing,
-and ``make mutants`` runs them all in CI.
+added two. ``make mutants`` runs them all in CI. The results below are the
+last ones recorded for each row. In this landing the rows of msv_cmd and
+msv_dma were rerun after their tests changed (M01 to M04 killed before the
+landing closed), and M22 follows its line into ``msv_dcvec_ram.sv``, where
+the lane split moved it.
 
 .. list-table::
    :header-rows: 1

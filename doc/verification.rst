@@ -478,9 +478,11 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the Python packages it uses, checks that every tool
-is on the path, and then runs four make targets in turn, printing the time
-of each. Every one of them must pass, and a check that cannot run fails
-its target.
+is on the path, and then runs four make targets, printing the time of
+each: lint, then elab beside test (elaboration is mostly one Yosys process
+and memory, the regression mostly processor time), then mutants. Every one
+of them must pass, and a check that cannot run fails its target. The times
+measured in this landing are in the known issues (Missed targets).
 
 .. list-table::
    :header-rows: 1
@@ -511,9 +513,9 @@ a comment. ``make tb-regress`` runs both tiers on every build. A run is
 named ``tb/<build>/<test>/<seed>``, followed by its plusargs when it has
 any, and that name is what ``dv/known_failures.txt`` lists.
 
-``dv/regress.py`` first builds what the tests share (``model-lib``), one
-at a time, and then the testbenches of the builds that the selected runs
-need, two at a time with ``TB_CXX_JOBS`` compile jobs each. The largest
+``dv/regress.py`` first builds the model library, and then the D&C
+unit-test model beside the testbenches of the builds that the selected runs
+need, which build two at a time with ``TB_CXX_JOBS`` compile jobs each. The largest
 compile process of the default testbench peaked at 0.85 GB, so two
 builds of four jobs stay below 7 GB. The tests start when every build is
 done, eight at a time, because a unit test may compile a large model of

@@ -57,9 +57,9 @@ dominant columns.
 
 ## Running
 
-The test command is `make test`, and `.ci/run` runs `make lint`, `make elab`,
-`make test` and `make mutants` after installing the Python packages it needs,
-and prints the time of each. `make test` runs the unit tests and the `ci` tier
+The test command is `make test`, and `.ci/run` runs `make lint`, then `make
+elab` beside `make test`, then `make mutants`, after installing the Python
+packages it needs, and prints the time of each. `make test` runs the unit tests and the `ci` tier
 of `dv/tb/regression.list`, and `make tb-regress` runs every top-level line on
 every build.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
@@ -87,16 +87,16 @@ target that measured it. Cycles are 3 ns on the reference flow.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, M=64 K=16 T=16 iters=10 | at most 6,000 cycles | 5,843 cycles (schedule table; the top-level test has not been re-run since the D&C change) | `make schedule`, top-level test `latency` |
+| Latency, M=64 K=16 T=16 iters=10 | at most 6,000 cycles | 5,843 cycles | `make schedule`, top-level test `latency` |
 | Latency, M=K=T=32 iters=10 | at most 12,000 cycles | 10,810 cycles | `make schedule` |
-| Latency spread over data | zero | zero over every job of the top-level regression | `make test` |
+| Latency spread over data | zero over 2,000 random and 200 degenerate channels per shape | zero over 1,375 jobs at M=64 K=16 and 825 at M=K=T=32 (the full counts did not finish) | `make tb-latency` |
 | Interval bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,607 cycles (largest stage occupancy, D&C halved) | `make schedule` |
 | Achievable rate, K=16 M=128, 200 draws | within 1% of float64 | within 0.001% | `make accuracy` |
 | Capacity after reduction, 8 panels M=K=32 T=16 | within 1% of float64 | within 0.001% | `make accuracy` |
 | max \|V^H V − I\| | below 1e-4 | 1.5e-6 (K=16), 2.2e-6 (K=32) | `make accuracy` |
 | \|BV − VΛ\|_F / \|B\|_F | below 1e-4 | 5.7e-7 (K=16), 9.6e-7 (K=32) | `make accuracy` |
 | Householder step of length i | about 90 + i cycles | 84 + i cycles | `make hh-test` |
-| Secular iteration at merge size L | about 50 + L cycles | L + 52 cycles | `make dc-test-default` |
+| Secular iteration at merge size L | about 50 + L cycles | L + 48 cycles, every level cycle-exact | `make dc-test-k8` |
 | FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
 | Units at 3 ns, both corners | positive setup slack | +663 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist; msv_hh, msv_back, msv_ubuild and msv_dc_engine not synthesized whole | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
 
@@ -104,11 +104,14 @@ The accuracy figures come from the C reference model, which the RTL matches
 bit for bit in the unit tests and in the top-level scoreboard. The stage
 latencies of every tested build are in `doc/schedule_table.rst`.
 
-The top-level regression (`make tb-test`, 28 runs of the default build
-against the C reference model, with backpressure, errors, resets and
-timebase jumps) passes 25 runs. `latency` fails on the 6,000-cycle cap,
-`rings` on a priority conflict that should not be one, and `slow_writes`
-on corrupt U words of an overrunning export. All three are in
+The `ci` tier of the top-level regression runs on all five builds against
+the C reference model, with every bound checker, random memory latency,
+backpressure, errors, resets and timebase jumps. In the CI run of this
+landing (`make test`) it passed 33 of 35 runs on the default build, 13 of
+15 on K_MAX 8, 9 of 11 on K_MAX 16, 9 of 11 on M_MAX 32 and 10 of 11 on
+M_MAX 64, and every unit and model test passed. The failing runs are the
+four-ring `random` streams and `rings`, where the priority check still
+rejects some lower-priority jobs that would fit. They are in
 `doc/known_issues.rst`, and `make test` reports them without failing.
 
 The known issues, missed targets and features not yet built are listed in
