@@ -9,6 +9,8 @@ import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from regress import read_list  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 # A failure is a build error only when a compiler failed and the simulation never ran
@@ -39,11 +41,7 @@ def read_reasons(name):
 
 def test_command(name):
     """The regression entry of that name, or else every entry named name-<group>, in order."""
-    entries = []
-    for line in open(os.path.join(ROOT, "dv", "regress.list")):
-        line = line.split("#", 1)[0].strip()
-        if line:
-            entries.append((line.split(":", 1)[0].strip(), line.split(":", 1)[1].strip()))
+    entries = read_list(os.path.join(ROOT, "dv", "regress.list"))
     for entry, command in entries:
         if entry == name:
             return command
