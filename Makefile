@@ -9,15 +9,30 @@ SLANG ?= slang
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
+# Compiler cache for every Verilator build. Paths are hashed relative to CCACHE_BASEDIR, so
+# a mutant copy under build/mutants reuses the objects of every generated file that its
+# planted line leaves unchanged. The precompiled headers of Verilator's makefiles need the
+# pch and time sloppiness, and the generated headers are younger than ccache accepts.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+endif
+ifndef CCACHE_DIR
+export CCACHE_DIR := $(CURDIR)/build/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+endif
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE ?= 20G
+
 # The per-build targets are pattern rules, which make skips when they are marked phony,
 # so they are forced instead
-.PHONY: help lint lint-verilator lint-slang lint-format elab test test-quick mutants clean FORCE
+.PHONY: help lint lint-verilator lint-slang lint-format elab test test-full test-quick mutants clean FORCE
 FORCE:
 
 help:
 	@echo "make lint    Verilator -Wall and slang on every shipped build"
 	@echo "make elab    Yosys elaboration checks (latches, loops, drivers)"
-	@echo "make test    unit, model and top-level regression"
+	@echo "make test    unit, model and top-level regression, the ci tier of the top-level runs"
+	@echo "make test-full   the same with both tiers of the top-level runs"
 	@echo "make synth UNIT=<module>   ASAP7 synthesis of one unit"
 	@echo "make mutants run the mutant table against its tests"
 
@@ -67,6 +82,9 @@ elab-%: FORCE
 # Tests
 test:
 	python3 dv/regress.py
+
+test-full:
+	python3 dv/regress.py --tier full
 
 test-quick:
 	python3 dv/regress.py --quick
