@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
@@ -57,6 +58,12 @@ SHARED_PRODUCTS = ("build/fpu/vectors", "build/dc/libdcref.so", "build/dc/libdct
 
 
 def run_row(row, timeout):
+    start = time.time()
+    state, output = apply_and_run(row, timeout)
+    return row, state, output, time.time() - start
+
+
+def apply_and_run(row, timeout):
     copy = os.path.join(WORK, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -82,23 +89,26 @@ def run_row(row, timeout):
         # A line that moved but still exists once is the same line
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "line gone", ""
+            return "line gone", ""
         number = matches[0]
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
+    # Every copy compiles through the cache of the tree it was taken from, with paths hashed
+    # relative to that tree, so only the C++ that the planted line changes is compiled again
+    environment = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), CCACHE_BASEDIR=ROOT)
     try:
-        result = subprocess.run(test_command(row["test"]), shell=True, cwd=copy, timeout=timeout,
+        result = subprocess.run(test_command(row["test"]), shell=True, cwd=copy, timeout=timeout, env=environment,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         output, code = result.stdout, result.returncode
     except subprocess.TimeoutExpired:
-        return row, "survived (wall-clock time-out is no kill)", ""
+        return "survived (wall-clock time-out after %d s is no kill)" % timeout, ""
     open(os.path.join(WORK, row["id"] + ".log"), "w").write(output)
     summary = SUMMARY.findall(output)
     if code != 0 and COMPILE_FAIL.search(output) and not RAN.search(output):
-        return row, "build error", output
+        return "build error", output
     if code != 0 or (summary and int(summary[-1][1]) > 0):
-        return row, "killed", output
-    return row, "survived", output
+        return "killed", output
+    return "survived", output
 
 
 def main():
@@ -106,29 +116,47 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--tests", default="", help="comma-separated catching tests to run, all by default")
+    parser.add_argument("--ids", default="", help="comma-separated row ids to run, all by default")
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
     rows = [row for row in read_table() if row["test"] != "-"]
     if args.tests:
         rows = [row for row in rows if row["test"] in args.tests.split(",")]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
     # The default-build D&C rows are the longest, so they start first
     rows.sort(key=lambda row: 0 if row["test"].startswith("dc-default") else 1)
     waived = read_reasons("waivers.txt")
     known = read_reasons("known_survivors.txt")
-    bad = 0
+    failing = []
+    print("%d rows, %d at a time, logs in %s" % (len(rows), args.jobs, os.path.relpath(WORK, ROOT)), flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, state, _ in pool.map(lambda row: run_row(row, args.timeout), rows):
+        futures = [pool.submit(run_row, row, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, state, _, seconds = future.result()
+            verdict = "KILLED"
             if state.startswith("survived") and row["id"] in waived:
                 state = "survived, waived: " + waived[row["id"]]
+                verdict = "WAIVED"
             elif state.startswith("survived") and row["id"] in known:
                 state = "survived, known issue: " + known[row["id"]]
+                verdict = "KNOWN"
             elif state != "killed":
-                bad += 1
-            print("%s %-28s %-10s %s" % (row["id"], "%s:%d" % (row["path"], row["line"]), row["test"], state),
-                  flush=True)
-    killed = len(rows) - bad
-    print("%d passed, %d failed" % (killed, bad))
-    return 1 if bad else 0
+                verdict = "FAIL"
+                failing.append(row["id"])
+            elif row["id"] in known or row["id"] in waived:
+                state = "killed, remove it from known_survivors.txt or waivers.txt"
+            print("%-6s %s %-32s %-18s %6.0f s  %s" % (verdict, row["id"], "%s:%d" % (row["path"], row["line"]),
+                                                      row["test"], seconds, state), flush=True)
+
+    # The closing lines name every failing row, so a log cut short at the end still shows them
+    failing.sort()
+    for ident in failing:
+        row = next(row for row in rows if row["id"] == ident)
+        print("failed: %s %s:%d %s" % (ident, row["path"], row["line"], row["test"]))
+    print("%d passed, %d failed%s" % (len(rows) - len(failing), len(failing),
+                                      (": " + " ".join(failing)) if failing else ""))
+    return 1 if failing else 0
 
 
 if __name__ == "__main__":
