@@ -124,8 +124,15 @@ def main():
         rows = [row for row in rows if row["test"] in args.tests.split(",")]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
-    # The default-build D&C rows are the longest, so they start first
-    rows.sort(key=lambda row: 0 if row["test"].startswith("dc-default") else 1)
+    # One row of each catching test starts first, so the rows after it find most of that
+    # test's objects in the compiler cache
+    first_tests = set()
+    first_rows = []
+    for row in rows:
+        if row["test"] not in first_tests:
+            first_tests.add(row["test"])
+            first_rows.append(row)
+    rows = first_rows + [row for row in rows if row not in first_rows]
     waived = read_reasons("waivers.txt")
     known = read_reasons("known_survivors.txt")
     failing = []
