@@ -477,12 +477,13 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the Python packages it uses, checks that every tool
-is on the path, and then runs four make targets, printing the time of
-each: lint, then elab beside test (elaboration is mostly one Yosys process
-and memory, the regression mostly processor time), then mutants. Every one
-of them must pass, and a check that cannot run fails its target. The times
-measured in this landing are in the known issues (Missed targets).
+``.ci/run`` checks that every tool is on the path, installs ccache with
+apt-get when it is missing and the Python packages with pip, and then runs
+four make targets, printing the time of each. Lint runs first. Elab then
+starts in the background and runs beside test and, once test is done,
+beside mutants, because elaboration is mostly one Yosys process and
+memory, while the regression and the mutants are mostly processor time.
+Every target must pass, and a check that cannot run fails its target.
 
 .. list-table::
    :header-rows: 1
@@ -500,18 +501,44 @@ measured in this landing are in the known issues (Missed targets).
      - Yosys on the five shipped builds, flattened for K_MAX 8 and 16
    * - test
      - ``make test``
-     - The unit tests of ``dv/regress.list`` and every ``ci`` line of
+     - Every unit test of ``dv/regress.list`` and every ``ci`` line of
        ``dv/tb/regression.list``
    * - mutants
      - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv`` against its catching test
 
 The top-level regression list has one run a line, ``<tier> <build>
-<test> <seed> [+plusargs]``. The ``ci`` tier is what CI runs, and the
-``full`` tier holds runs that are too long for it, each with its reason in
-a comment. ``make tb-regress`` runs both tiers on every build. A run is
-named ``tb/<build>/<test>/<seed>``, followed by its plusargs when it has
-any, and that name is what ``dv/known_failures.txt`` lists.
+<test> <seed> [+plusargs]``. A run is named ``tb/<build>/<test>/<seed>``,
+followed by its plusargs when it has any, and that name is what
+``dv/known_failures.txt`` lists.
+
+What runs outside CI
+~~~~~~~~~~~~~~~~~~~~
+
+The ``ci`` tier of ``dv/tb/regression.list`` is what CI runs, and the
+``full`` tier holds the runs that CI leaves out. Every build keeps runs in
+CI. On K_MAX 16, M_MAX 32 and M_MAX 64 these are four random draws,
+``corners`` and ``u_int16`` seed 1, and the register, reset, parameter
+error, busy release and late input tests. K_MAX 8 adds ``mixed_iters``,
+``overrun_u``, ``bus_error_rings`` and ``error_same_cycle``. The default
+build runs 28 directed tests, four random draws and seed 1 of ``corners``,
+``u_int16`` and ``mixed_iters``.
+The ``full`` tier holds the other random seeds (24 jobs each), seeds 2 to
+4 of ``corners`` and ``u_int16``, the rest of the directed tests on the
+four smaller builds, and the error, stall and overrun tests on the default
+build.
+
+``make test-full`` runs every unit test and both tiers of the top-level
+list, which is everything that CI runs and everything that it leaves out.
+``make tb-regress`` runs both tiers of the top-level list alone, and
+``make tb-test BUILD=<build>`` those of one build.
+
+Every unit test stays in CI, the default-build D&C groups included. Those
+groups check Λ and Q_D word by word, the finish cycle of the stage, and
+that every level and tree step rotated at K = 32. The top-level tests see
+Λ and Q_D only through σ, V and U, and check neither of the other two, so
+the groups stay in CI even though their build is the longest of the
+regression.
 
 ``dv/regress.py`` first builds the model library, and then the D&C
 unit-test model beside the testbenches of the builds that the selected runs
@@ -522,7 +549,47 @@ done, eight at a time, because a unit test may compile a large model of
 its own (the default-build D&C testbench needs about 4 GB to verilate and
 2.5 GB per compile job). A testbench
 that fails to build fails its runs without starting them, so that make
-does not try the build again for every run.
+does not try the build again for every run. The DMA, Householder and back
+unit tests are one entry per build (``dma-k8``, ``hh-k16``, ``back-k32``
+and so on), so their builds run side by side.
+
+Compiler cache
+~~~~~~~~~~~~~~
+
+Every Verilator build compiles its C++ through ccache. The Makefile sets
+``CCACHE_DIR`` to ``build/ccache`` and ``CCACHE_BASEDIR`` to the top of
+the tree, so a fresh clone starts with an empty cache, needs nothing from
+HOME, and hashes paths relative to the tree. Verilator's makefiles use
+precompiled headers, which ccache accepts only with the ``pch_defines``
+and ``time_macros`` sloppiness, and we also relax the header time checks,
+because Verilator writes its headers moments before they are compiled.
+Without ccache on the path the builds compile as before.
+
+In CI the cache pays off in the mutants. Each mutant copy lies under
+``build/mutants`` and compiles through the cache of the tree it was copied
+from, with paths hashed relative to that tree, so only the generated files
+that the planted line changes are compiled again.
+
+Mutant runner
+~~~~~~~~~~~~~
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
+copy of the tree and runs the row's catching test there, four rows at a
+time. The catching test is an entry of ``dv/regress.list``, or a prefix
+that selects every entry named ``<prefix>-<group>`` in turn. A row names
+the one build or group that kills it wherever one does, and that test runs
+in full. A row is killed when its test exits with an error or reports a
+failed check, and the testbench's own cycle watchdog counts. A build error
+is no kill, and neither is the runner's wall-clock time-out (1,800 s).
+
+The runner prints one line per row as soon as the row ends: ``KILLED``,
+``WAIVED`` (proved equivalent, reason in ``dv/mutants/waivers.txt``),
+``KNOWN`` (a survivor listed in ``dv/mutants/known_survivors.txt``) or
+``FAIL``, then the row, its line, its test, its time and the outcome. It
+closes with one ``failed:`` line for each failing row and
+``N passed, M failed: <ids>``, so the end of a log that was cut short still
+names the failing rows. The output of each test is in
+``build/mutants/<id>.log``.
 
 Elaboration
 ~~~~~~~~~~~
@@ -591,40 +658,86 @@ blocks and 9.5 s with the lane blocks and the bound checkers, and
 about 2,500, 2,100 and 1,850 cycles per CPU second. The three binaries
 ran side by side, so they saw the same load.
 
-Plan for half an hour
-~~~~~~~~~~~~~~~~~~~~~
+Time of a CI run
+~~~~~~~~~~~~~~~~
 
-CI has the machine to itself, so ``.ci/run`` sets ``TB_CXX_JOBS=4``. The
-aim is 30 minutes on eight cores and 23 GB. The last measured run of
-``.ci/run`` before the changes above took 3,647 s. The plan is:
+The aim is half an hour on eight cores and 23 GB, and a run must in any
+case end well inside 120 minutes. The last whole run of ``.ci/run`` before
+the changes below took 6,042 s and failed in ``make mutants`` (2,722 s,
+30 passed, 1 failed). The dma rows ran ``dma-test`` on all three of its
+builds, and a rerun of the cmd and dma rows on the shared machine showed
+M04 and M05 reaching the 1,800 s wall-clock time-out, which counts as a
+survivor. The run before that (known issues, section Missed targets) gave
+216 s for lint, 2,465 s for elab and 3,784 s for test.
 
-* lint: the five Verilator runs in parallel (``-j5``). The K_MAX 8
-  Verilator lint took 2.0 minutes (56 s of CPU, 0.8 GB), the default-build
-  slang run 1.7 s and the format check 5.5 s. A K_MAX 32 lint took about
-  four minutes in the last CI run, so the step should take about five.
-* elab: the four large builds one at a time under the lock, with K_MAX 8
-  beside them. This is the step that is furthest from the aim, because the
-  default build alone needs 12 GB and cannot share the machine with
-  another large elaboration.
-* test: the default testbench now builds in under ten minutes, beside
-  one other testbench. The ``ci`` tier keeps every top-level run that
-  has passed.
-* mutants: 31 rows, four at a time, each building its catching unit
-  testbench in a copy of the tree. Rows cannot share a testbench build,
-  because each one changes the RTL, but every copy takes the products
-  that no RTL file feeds (the FP operator vectors, the D&C reference
-  libraries and the model library) from the regression that ran before,
-  with their times, so make does not remake them. A unit test that
-  covers several builds (``back-test`` builds K_MAX 8, 16 and 32 in turn)
-  stops at the first build that fails, so most killed rows pay for one
-  build only. The default-build D&C rows start first, because they are
-  the longest. The four FP operator rows took 434 s two at a time under
-  a load of about 25, and about 100 s of CPU each, with the vectors taken
-  from the regression (``make fpu-test`` alone took 230 s, vectors
-  included).
+We changed four things:
 
-Not measured here: the time of a whole ``.ci/run``, of ``make lint``,
-of the default, m32 and m64 elaborations and of ``make mutants``, because
-each needs the lock or most of the machine for a long time while the
-other engineers were using it. CI prints the time of every step, and the
-next run gives these figures.
+* The mutant rows run their narrowest catching test. The dma rows run
+  ``dma-k8`` alone, the back rows ``back-k8`` (M18, which is waived, still
+  runs all three builds) and the two D&C rows ``dc-k8-sizes``, and each
+  row was run against that test to see that it is killed.
+* Every Verilator build compiles through ccache, so a mutant copy
+  compiles again only what its line changes. The runner starts one row of
+  each catching test first, so that the rows after it find the cache
+  filled.
+* Elab runs beside the mutants as well as beside test, so the mutants
+  no longer add to the length of the run unless test and mutants together
+  outlast elab.
+* The DMA, Householder and back unit tests are one regression entry per
+  build, so their builds no longer run one after another.
+
+The figures below were measured in this round on the shared machine, at a
+load average between 22 and 43 on eight cores, with two compile jobs a
+build unless the rule sets its own. They show where the time goes and
+what the cache saves, but the wall-clock times are two to four times
+those of a machine that CI has to itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What was measured
+     - Figure
+   * - ``make lint-verilator-default``
+     - Verilator lint of the default build
+     - 995 s wall, 221 s CPU, 3.0 GB
+   * - ``make tb-build BUILD=k8``
+     - K_MAX 8 testbench, cold cache, run by ``dv/regress.py --tb-only --build k8``
+     - 1,243 s
+   * - ``make tb-run BUILD=k8 ...``
+     - the 15 ``ci`` runs of K_MAX 8, three at a time
+     - 3 to 132 s each, 674 s in all
+   * - ``make build/dc/k8/Vtb_dc``
+     - K_MAX 8 D&C testbench, cold cache
+     - 1,197 s (Verilator 141 s, 0.74 GB, 85 MB of C++ in 217 files)
+   * - ``make mutants`` (its runner with ``--ids``)
+     - dma rows on ``dma-k8``. M04 and M05 side by side with a cold
+       cache, then M08, M15 and M12 with the cache filled
+     - M04 1,234 s, M05 1,222 s, M08 70 s, M15 88 s, M12 1,441 s
+   * - ``make mutants`` (its runner with ``--ids``)
+     - back rows on ``back-k8``. M16 with a cold cache, then M20, M23,
+       M25, M30 and M32
+     - M16 413 s, M20 463 s, M23 274 s, M25 275 s, M30 73 s, M32 74 s
+   * - ``make mutants`` (its runner with ``--ids``)
+     - D&C rows on ``dc-k8-sizes``, with the K_MAX 8 D&C objects of the
+       tree in the cache
+     - M26 992 s (Verilator 262 s of it), M29 363 s
+
+Every narrowed row was killed by a failed check or, for M26, by an
+assertion of ``msv_dc_engine_chk``. The cache saves most where the planted
+line changes few generated files. Verilator inlines a unit into the top
+class and splits that class by size, so a line in ``msv_dma_rd`` (M12) or
+in ``msv_back`` (M20) changed most of the files, and those rows compiled
+nearly everything again. The DMA testbench compiles with one job at
+Verilator's default ``-Os``, which made M12 the longest row.
+
+We also started ``dv/regress.py --quick`` for the unit-test times, but it
+ran at a lower priority beside the mutant rows and at a load of 40, and
+``fpu`` reached the 3,000 s wall-clock time-out of ``dv/regress.py`` while
+still compiling, so we stopped it. Only ``chan-chbuf`` (168 s) and
+``chan-gram`` finished, and we quote no unit-test times from that run. The
+default-build testbench and D&C unit-test builds, the K_MAX 32
+elaborations and a whole ``.ci/run`` were not run in this round (the
+D&C build and the elaborations need the machine-wide lock, which a
+synthesis run held).
+
