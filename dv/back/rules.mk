@@ -6,7 +6,12 @@ BACK_RTL := rtl/msv_pkg.sv rtl/msv_sched_pkg.sv $(shell cat rtl/fpu/files.f) \
 BACK_CHK := rtl/back/msv_back_chk.sv
 BACK_MODEL_SRCS := $(addprefix dv/model/,msv_fp.c msv_model.c msv_model_ub.c msv_model_hh.c \
   msv_model_dc.c msv_model_back.c msv_dpi.c)
-BACK_CFLAGS := -O2 -ffp-contract=off -fno-math-errno -I$(abspath dv/model)
+BACK_CFLAGS := -ffp-contract=off -fno-math-errno -I$(abspath dv/model)
+# The K_MAX 8 run takes seconds, so its C++ is compiled without optimization, which
+# saves the mutant rows that rebuild it most of the compile time
+BACK_OPT_8 := -O0
+BACK_OPT_16 := -O2
+BACK_OPT_32 := -O2
 
 .PHONY: back-test back-lint back-test-k8 back-test-k16 back-test-k32
 
@@ -15,7 +20,7 @@ back-test: back-test-k8 back-test-k16 back-test-k32
 back-test-k8 back-test-k16 back-test-k32: back-test-k%:
 	@mkdir -p $(BACK_BUILD)/k$*
 	$(VERILATOR) --binary -j 4 --timing --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style +define+MSV_K_MAX=$* -CFLAGS "$(BACK_CFLAGS)" \
+	  -Wno-fatal -Wno-lint -Wno-style +define+MSV_K_MAX=$* -CFLAGS "$(BACK_OPT_$*) $(BACK_CFLAGS)" \
 	  +incdir+dv/model --top-module tb_back -Mdir $(BACK_BUILD)/k$*/obj $(BACK_RTL) $(BACK_CHK) \
 	  dv/back/tb_back.sv $(BACK_MODEL_SRCS) -o Vtb_back > $(BACK_BUILD)/k$*/build.log 2>&1 \
 	  || { tail -30 $(BACK_BUILD)/k$*/build.log; exit 1; }
