@@ -16,12 +16,16 @@ DMA_DEFINES_k16 := +define+MSV_K_MAX=16 +define+MSV_M_MAX=64
 DMA_DEFINES_k8 := +define+MSV_K_MAX=8 +define+MSV_M_MAX=32
 DMA_SEEDS := 1 2 3 4
 
+# The K_MAX 8 runs take a second or two each, so that build is compiled without
+# optimization, which makes the mutant rows that rebuild it several times shorter
+DMA_CFLAGS_k8 := -CFLAGS -O0
+
 .PHONY: dma-test dma-lint
 
 $(DMA_BUILD)/%/tb_dma: $(DMA_RTL) $(DMA_RAMS) $(DMA_CHK) $(DMA_TB) $(DMA_TB_INC)
 	@mkdir -p $(DMA_BUILD)/$*
 	$(DMA_VERILATOR) --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
-	  $(DMA_DEFINES_$*) --top-module tb_dma -Mdir $(DMA_BUILD)/$* -o tb_dma -Idv/dma \
+	  $(DMA_DEFINES_$*) $(DMA_CFLAGS_$*) --top-module tb_dma -Mdir $(DMA_BUILD)/$* -o tb_dma -Idv/dma \
 	  $(DMA_RTL) $(DMA_RAMS) $(DMA_CHK) $(DMA_TB) > $(DMA_BUILD)/$*.build.log 2>&1 \
 	  || (tail -30 $(DMA_BUILD)/$*.build.log; exit 1)
 
