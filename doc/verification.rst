@@ -685,6 +685,9 @@ We changed four things:
   outlast elab.
 * The DMA, Householder and back unit tests are one regression entry per
   build, so their builds no longer run one after another.
+* The K_MAX 8 builds of the DMA and back unit tests, which the mutant rows
+  rebuild, are compiled at ``-O0``. Their runs take one to eight seconds,
+  so the compile time was most of each row.
 
 The figures below were measured in this round on the shared machine, at a
 load average between 22 and 43 on eight cores, with two compile jobs a
@@ -710,13 +713,26 @@ those of a machine that CI has to itself.
    * - ``make build/dc/k8/Vtb_dc``
      - K_MAX 8 D&C testbench, cold cache
      - 1,197 s (Verilator 141 s, 0.74 GB, 85 MB of C++ in 217 files)
+   * - ``make back-test-k8``
+     - cold cache, at ``-O2`` and at ``-O0`` (the second at a higher load)
+     - ``-O2`` 276 s, 194 s CPU, run 1 s. ``-O0`` 266 s, 76 s CPU, run 8 s.
+       Both pass 1,580 checks.
+   * - ``make dma-test DMA_BUILDS=k8``
+     - cold cache at ``-Os`` and at ``-O0``, then at ``-O0`` with the cache
+       filled
+     - ``-Os`` 614 s, 253 s CPU. ``-O0`` 436 s, 87 s CPU cold and 39 s,
+       11 s CPU warm, each of the four runs 1 to 2 s. All pass 2,012
+       checks.
    * - ``make mutants`` (its runner with ``--ids``)
-     - dma rows on ``dma-k8``. M04 and M05 side by side with a cold
+     - rows at ``-O0`` after the unmutated ``-O0`` build filled the cache
+     - M04 52 s, M12 165 s, M16 57 s, M30 54 s
+   * - ``make mutants`` (its runner with ``--ids``)
+     - dma rows on ``dma-k8`` at ``-Os``. M04 and M05 side by side with a cold
        cache, then M08, M15 and M12 with the cache filled
      - M04 1,234 s, M05 1,222 s, M08 70 s, M15 88 s, M12 1,441 s
    * - ``make mutants`` (its runner with ``--ids``)
-     - back rows on ``back-k8``. M16 with a cold cache, then M20, M23,
-       M25, M30 and M32
+     - back rows on ``back-k8`` at ``-O2``. M16 with a cold cache, then
+       M20, M23, M25, M30 and M32
      - M16 413 s, M20 463 s, M23 274 s, M25 275 s, M30 73 s, M32 74 s
    * - ``make mutants`` (its runner with ``--ids``)
      - D&C rows on ``dc-k8-sizes``, with the K_MAX 8 D&C objects of the
@@ -728,8 +744,9 @@ assertion of ``msv_dc_engine_chk``. The cache saves most where the planted
 line changes few generated files. Verilator inlines a unit into the top
 class and splits that class by size, so a line in ``msv_dma_rd`` (M12) or
 in ``msv_back`` (M20) changed most of the files, and those rows compiled
-nearly everything again. The DMA testbench compiles with one job at
-Verilator's default ``-Os``, which made M12 the longest row.
+nearly everything again. The DMA testbench compiles with one job, and at
+Verilator's default ``-Os`` that made M12 the longest row (1,441 s). At
+``-O0`` it took 165 s.
 
 We also started ``dv/regress.py --quick`` for the unit-test times, but it
 ran at a lower priority beside the mutant rows and at a load of 40, and
@@ -741,3 +758,13 @@ elaborations and a whole ``.ci/run`` were not run in this round (the
 D&C build and the elaborations need the machine-wide lock, which a
 synthesis run held).
 
+A whole run has not been timed since these changes, so the following is
+an estimate and not a measurement. Lint took 216 s and elab 2,465 s in the
+last run that reported them, and elab now runs beside both test and
+mutants. The rows that used to run out of time now take about a minute
+each once the regression has filled the cache, and the cmd, fpu and U
+builder rows, which were not timed again here, took a few minutes each in
+the rerun on the shared machine. We therefore expect ``.ci/run`` to take
+about lint plus the longer of elab and test plus mutants, which is still
+above half an hour but far below 120 minutes. The next run of ``.ci/run``
+prints the time of every step and replaces this estimate.
