@@ -670,7 +670,7 @@ M04 and M05 reaching the 1,800 s wall-clock time-out, which counts as a
 survivor. The run before that (known issues, section Missed targets) gave
 216 s for lint, 2,465 s for elab and 3,784 s for test.
 
-We changed four things:
+The changes are these:
 
 * The mutant rows run their narrowest catching test. The dma rows run
   ``dma-k8`` alone, the back rows ``back-k8`` (M18, which is waived, still
@@ -689,11 +689,12 @@ We changed four things:
   rebuild, are compiled at ``-O0``. Their runs take one to eight seconds,
   so the compile time was most of each row.
 
-The figures below were measured in this round on the shared machine, at a
-load average between 22 and 43 on eight cores, with two compile jobs a
-build unless the rule sets its own. They show where the time goes and
-what the cache saves, but the wall-clock times are two to four times
-those of a machine that CI has to itself.
+The figures below were measured while the machine was shared with other
+builds, at a load average between 22 and 46 on eight cores, with two
+compile jobs a build unless the rule sets its own. They show where the
+time goes and what the cache saves, but the wall-clock times are longer
+than on a machine that CI has to itself, and the CPU times are the better
+guide.
 
 .. list-table::
    :header-rows: 1
@@ -754,7 +755,7 @@ ran at a lower priority beside the mutant rows and at a load of 40, and
 still compiling, so we stopped it. Only ``chan-chbuf`` (168 s) and
 ``chan-gram`` finished, and we quote no unit-test times from that run. The
 default-build testbench and D&C unit-test builds, the K_MAX 32
-elaborations and a whole ``.ci/run`` were not run in this round (the
+elaborations and a whole ``.ci/run`` were not run for these figures (the
 D&C build and the elaborations need the machine-wide lock, which a
 synthesis run held).
 
