@@ -752,8 +752,8 @@ Verilator's default ``-Os`` that made M12 the longest row (1,441 s). At
 We also started ``dv/regress.py --quick`` for the unit-test times, but it
 ran at a lower priority beside the mutant rows and at a load of 40, and
 ``fpu`` reached the 3,000 s wall-clock time-out of ``dv/regress.py`` while
-still compiling, so we stopped it. Only ``chan-chbuf`` (168 s) and
-``chan-gram`` finished, and we quote no unit-test times from that run. The
+still compiling, so we stopped it. Only ``chan-chbuf`` and ``chan-gram``
+had finished, so we quote no unit-test times from that run. The
 default-build testbench and D&C unit-test builds, the K_MAX 32
 elaborations and a whole ``.ci/run`` were not run for these figures (the
 D&C build and the elaborations need the machine-wide lock, which a
@@ -762,10 +762,11 @@ synthesis run held).
 A whole run has not been timed since these changes, so the following is
 an estimate and not a measurement. Lint took 216 s and elab 2,465 s in the
 last run that reported them, and elab now runs beside both test and
-mutants. The rows that used to run out of time now take about a minute
-each once the regression has filled the cache, and the cmd, fpu and U
-builder rows, which were not timed again here, took a few minutes each in
-the rerun on the shared machine. We therefore expect ``.ci/run`` to take
+mutants. The dma rows that used to run out of time now take one to three
+minutes once the regression has filled the cache. The cmd rows took a few
+minutes each in the rerun on the shared machine, and the four FP operator
+rows 434 s two at a time at a load of about 25 in an earlier measurement.
+The U builder row was not timed again. We therefore expect ``.ci/run`` to take
 about lint plus the longer of elab and test plus mutants, which is still
 above half an hour but far below 120 minutes. The next run of ``.ci/run``
 prints the time of every step and replaces this estimate.
