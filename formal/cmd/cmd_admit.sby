@@ -1,19 +1,30 @@
+# Admission proofs at K_MAX = 4. From reset the first job is admitted in cycle 9 (selection,
+# five calculator stages, the check of higher heads, commit), and the second one no earlier
+# than cycle 19. The reservation proof runs to depth 20 so that the second admission is
+# checked against the first one's reservations. The schedule proof stops at depth 10, the
+# first admission, because the latency checks of cycle 9 alone take minutes.
 [tasks]
-bmc
+admit
+sched
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 14
+admit: mode bmc
+admit: depth 20
+sched: mode bmc
+sched: depth 10
 cover: mode cover
-cover: depth 12
+cover: depth 20
 
 [engines]
-bmc: abc bmc3
+admit: abc bmc3
+sched: abc bmc3 -c
 cover: smtbmc yices
 
 [script]
-read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_calc.sv msv_cmd_admit.sv msv_cmd_admit_formal.sv --top msv_cmd_admit_formal
+admit: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_SCHED=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_calc.sv msv_cmd_admit.sv msv_cmd_admit_formal.sv --top msv_cmd_admit_formal
+sched: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_RESV=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_calc.sv msv_cmd_admit.sv msv_cmd_admit_formal.sv --top msv_cmd_admit_formal
+cover: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_SCHED=0 -G CHECK_RESV=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_calc.sv msv_cmd_admit.sv msv_cmd_admit_formal.sv --top msv_cmd_admit_formal
 prep -top msv_cmd_admit_formal
 
 [files]

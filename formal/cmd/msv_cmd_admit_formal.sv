@@ -3,7 +3,11 @@ module msv_cmd_admit_formal
   import msv_pkg::*;
   import msv_sched_pkg::*;
   import msv_ctrl_pkg::*;
-(
+#(
+    // Each proof task checks one group, because the solver takes far longer on all at once
+    parameter bit CHECK_SCHED = 1'b1,
+    parameter bit CHECK_RESV  = 1'b1
+) (
     input logic                        clk,
     input msv_regs_cfg_t               regs_cmd_cfg,
     input logic          [CYCLE_W-1:0] time_now,
@@ -14,6 +18,8 @@ module msv_cmd_admit_formal
 );
 
   localparam int unsigned TIME_BITS = 12;
+  // State encoding of msv_cmd_admit, whose enum cannot be named across the hierarchy
+  localparam logic [2:0] ADMIT_CALC_CAND = 3'd1;
 
   logic rst_n;
   logic init_q = 1'b1;
@@ -95,8 +101,16 @@ module msv_cmd_admit_formal
   assign v = u_admit.resv_q;
   assign admitted = admit_jobs_valid && (admit_jobs_decision.outcome == OUTCOME_OK);
 
+  // Cycle of the candidate's check. Every higher head checked after it delays the commit by
+  // six cycles, so the bound cannot be counted back from the commit.
+  logic [CYCLE_W-1:0] check_time_q;
+
+  always_ff @(posedge clk) begin
+    if ((u_admit.state_q == ADMIT_CALC_CAND) && u_admit.calc_out_valid) check_time_q <= time_now;
+  end
+
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && CHECK_RESV) begin
       // Only a head that is there is taken
       if (admit_fetch_take) assert (head_q[admit_fetch_take_ring].valid || fetch_admit_head[admit_fetch_take_ring].valid);
       // Admitted jobs have parameters in range
@@ -104,6 +118,16 @@ module msv_cmd_admit_formal
         assert ((d.k >= 8'd1) && (d.k <= 8'(K_MAX)) && (d.m >= d.k) && (d.m <= 8'(M_MAX))
             && (d.t >= 8'd1) && (d.t <= d.k) && (d.iters != '0));
       end
+      // No stage or engine is given a job before the previous one there has finished
+      if (admitted) begin
+        assert (cycle_ge(s.stage1_start, v.stage1_free) && cycle_ge(s.stage2_start, v.stage2_free)
+            && cycle_ge(s.stage3_start, v.engine_free[v.seq[0]])
+            && cycle_ge(s.stage4_start, v.stage4_free) && cycle_ge(s.stage5_start, v.stage5_free));
+      end
+      // The release leaves room for the prefetch, counted from the candidate's check
+      if (admitted) assert (cycle_ge(s.stage1_start, check_time_q + CYCLE_W'(prefetch_allow_q) + CYCLE_W'(32)));
+    end
+    if (rst_n && CHECK_SCHED) begin
       // Stage 1 starts at the release, each stage after the previous one's latency
       if (admitted) begin
         assert ((s.stage1_start == u_admit.cand_release_q + time_offset)
@@ -113,20 +137,13 @@ module msv_cmd_admit_formal
             && (s.stage5_start - s.stage4_start == CYCLE_W'(lat_back(int'(d.k), int'(d.t))))
             && (s.stage5_finish - s.stage5_start == CYCLE_W'(lat_ub(int'(d.m), int'(d.k), int'(d.t)))));
       end
-      // No stage or engine is given a job before the previous one there has finished
-      if (admitted) begin
-        assert (cycle_ge(s.stage1_start, v.stage1_free) && cycle_ge(s.stage2_start, v.stage2_free)
-            && cycle_ge(s.stage3_start, v.engine_free[v.seq[0]])
-            && cycle_ge(s.stage4_start, v.stage4_free) && cycle_ge(s.stage5_start, v.stage5_free));
-      end
-      // The release leaves room for the prefetch
-      if (admitted) assert (cycle_ge(s.stage1_start, time_now + CYCLE_W'(prefetch_allow_q) + CYCLE_W'(32) - CYCLE_W'(4)));
     end
   end
 
   always_comb begin
     if (rst_n) begin
       cover (admitted);
+      cover (admitted && (v.seq != '0));
       cover (admit_jobs_valid && (admit_jobs_decision.outcome == OUTCOME_RELEASE_CONFLICT));
     end
   end

@@ -3,7 +3,11 @@ module msv_cmd_jobs_formal
   import msv_pkg::*;
   import msv_sched_pkg::*;
   import msv_ctrl_pkg::*;
-(
+#(
+    // Each proof task checks one group, because the solver takes far longer on all at once
+    parameter bit CHECK_ORDER = 1'b1,
+    parameter bit CHECK_JOBS  = 1'b1
+) (
     input logic                              clk,
     input msv_regs_cfg_t                     regs_cmd_cfg,
     input logic           [     CYCLE_W-1:0] timebase,
@@ -26,16 +30,17 @@ module msv_cmd_jobs_formal
     input logic                              back_ub_start,
     input msv_job_t                          back_ub_job,
     input logic                              ub_cmd_done,
-    input msv_job_t                          ub_cmd_job
+    input msv_job_t                          ub_cmd_job,
+    input logic           [             4:0] pick_any
 );
 
-  localparam int unsigned FIFO_DEPTH = 16;
-  localparam int unsigned FIFO_W = 4;
+  localparam int unsigned ORDER_W = 5;
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned TIME_BITS = 12;
 
   logic rst_n;
   logic init_q = 1'b1;
+  logic [ORDER_W-1:0] pick;
   logic jobs_fetch_rec_done;
   logic [RING_W-1:0] jobs_fetch_rec_ring;
   msv_pf_req_t cmd_dma_pf_req;
@@ -59,6 +64,10 @@ module msv_cmd_jobs_formal
 
   always_ff @(posedge clk) init_q <= 1'b0;
   assign rst_n = !init_q;
+
+  // Decision whose record is followed. The solver chooses the number in reset, so every decision
+  // is checked, with one tag register in place of a queue of them.
+  always_ff @(posedge clk) if (!rst_n) pick <= pick_any;
 
   msv_cmd_jobs u_jobs (
       .clk                    (clk),
@@ -153,11 +162,12 @@ module msv_cmd_jobs_formal
     end
   end
 
-  // Decisions, at most one per free job slot as the fetch credits guarantee
-  logic [FIFO_DEPTH-1:0][31:0] order_tag_q;
-  logic [FIFO_DEPTH-1:0][RING_W-1:0] order_ring_q;
-  logic [FIFO_W:0] order_wr_q;
-  logic [FIFO_W:0] order_rd_q;
+  // Decisions, at most one per free job slot as the fetch credits guarantee. The counters
+  // cannot wrap within a proof of fewer than 32 cycles.
+  logic [ORDER_W-1:0] order_wr_q;
+  logic [ORDER_W-1:0] order_rd_q;
+  logic [31:0] pick_tag_q;
+  logic [RING_W-1:0] pick_ring_q;
   logic [COUNT_W-1:0] live_q;
   logic [COUNT_W-1:0] live_count;
   msv_record_t rec;
@@ -170,10 +180,10 @@ module msv_cmd_jobs_formal
       order_rd_q <= '0;
       live_q <= '0;
     end else begin
-      if (admit_jobs_valid) begin
-        order_tag_q[order_wr_q[FIFO_W-1:0]] <= admit_jobs_decision.desc.tag;
-        order_ring_q[order_wr_q[FIFO_W-1:0]] <= admit_jobs_decision.ring;
-        order_wr_q <= order_wr_q + 1'b1;
+      if (admit_jobs_valid) order_wr_q <= order_wr_q + 1'b1;
+      if (admit_jobs_valid && (order_wr_q == pick)) begin
+        pick_tag_q  <= admit_jobs_decision.desc.tag;
+        pick_ring_q <= admit_jobs_decision.ring;
       end
       if (rec_accept) order_rd_q <= order_rd_q + 1'b1;
       live_q <= live_q + COUNT_W'(admit_jobs_valid) - COUNT_W'(rec_done);
@@ -213,12 +223,14 @@ module msv_cmd_jobs_formal
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && CHECK_ORDER) begin
       // Records leave in decision order over all rings, each decision exactly once
-      if (rec_accept) begin
-        assert ((order_rd_q != order_wr_q) && (rec.tag == order_tag_q[order_rd_q[FIFO_W-1:0]])
-            && (cmd_dma_rec_req.ring == order_ring_q[order_rd_q[FIFO_W-1:0]]));
+      if (rec_accept) assert (order_rd_q != order_wr_q);
+      if (rec_accept && (order_rd_q == pick)) begin
+        assert ((rec.tag == pick_tag_q) && (cmd_dma_rec_req.ring == pick_ring_q));
       end
+    end
+    if (rst_n && CHECK_JOBS) begin
       // A decided job is held until its record is written, none is lost
       assert (live_q == live_count);
       // Deadline flag exactly when the results were late
@@ -240,6 +252,7 @@ module msv_cmd_jobs_formal
       cover (rec_accept && (rec.outcome == OUTCOME_OK));
       cover (rec_accept && (live_q == COUNT_W'(2)));
       cover (cmd_gram_start);
+      cover (admit_jobs_valid && (order_wr_q == ORDER_W'(JOB_SLOTS)));
     end
   end
 
