@@ -51,7 +51,7 @@ yet.
      - Every stage of a new job starts no earlier than the previous job's
        finish there, so jobs never overtake. A checker asserts one job per
        stage.
-     - Top-level tests ``large_then_small`` and ``large_then_small_k32``. Checker assertions of one job per stage in msv_cmd_chk and every stage checker. Bounded proof of the admit harness in ``make cmd-formal`` (depth 14) that no stage or engine overlaps an earlier job.
+     - Top-level tests ``large_then_small`` and ``large_then_small_k32``. Checker assertions of one job per stage in msv_cmd_chk and every stage checker. Bounded proof of the admit harness in ``make cmd-formal`` (task ``admit``, depth 20, which reaches a second admission) that no stage or engine overlaps an earlier job.
    * - R5
      - Ring 1 with release slot+1,200 and ring 0 with release slot+3,700:
        strict-priority fetch admits ring 0 first and rejects ring 1 though

@@ -474,6 +474,209 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
    * - ``make tb-lint``
      - Verible lint of the testbench sources
 
+Formal proofs of msv_cmd
+------------------------
+
+``make cmd-formal`` runs SymbiYosys on three harnesses in ``formal/cmd``.
+Each one wraps a part of msv_cmd (the job table, descriptor fetch, and
+selection with admission) at K_MAX = 4 and M_MAX = 8. Its inputs are
+free, and assumptions restrict them to what the neighbouring units can
+drive: responses only to accepted requests, a head that holds its
+descriptor until it is taken, a time that counts up by one and changes its
+offset only on a jump. A bounded proof shows that no assertion fails in any
+input sequence of the given number of cycles from reset. A cover task
+shows that the events the assertions talk about are reached, so that a
+proof cannot pass because its guard is never true.
+
+Time values are kept below 2^12 by assumption, because every property
+compares times only with each other, and the wrapping of the 64-bit
+counter is not what these proofs are about. The counters of the harnesses
+are five bits wide and cannot wrap within 31 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Depth
+   * - ``jobs order``
+     - Records leave in decision order over all rings, and each decision
+       has exactly one record
+     - 20
+   * - ``jobs jobs``
+     - A decided job stays in the table until its record is written, the
+       deadline flag is set exactly when the last write response came after
+       the deadline, stage 1 starts only in the release cycle and once per
+       job, and the record of a job that ran has its start time equal to its
+       release
+     - 20
+   * - ``fetch bmc``
+     - A head register holds exactly the last descriptor taken for its ring
+       until its decision, the job slots taken cover every head and every
+       job until its record and never exceed eight, and the completion ring
+       places cover every record owed
+     - 16
+   * - ``admit admit``
+     - Only a head that is there is taken, an admitted job has its
+       parameters in range, no stage or D&C engine is given a job before the
+       previous one there has finished, and the release lies at least
+       PREFETCH_ALLOW + 32 cycles after the cycle of the candidate's check
+     - 20
+   * - ``admit sched``
+     - Stage 1 of an admitted job starts at its release and every further
+       stage after the schedule-table latency of the one before
+     - 10
+
+The depths follow the cycles that the events need. In the jobs harness a
+job with all three exports takes about 13 cycles from its decision to its
+record, so depth 20 sees two jobs retire, and a ninth decision that reuses
+a freed slot can be made from cycle 9 on. The record of a reused slot
+needs about 29 cycles, because every record takes three, and no proof
+reaches it. In the admit harness the first job is admitted in cycle 9
+(selection, five calculator stages, the check of higher heads, commit)
+and the second one in cycle 18 at the earliest, as the cover task finds,
+so the reservation proof runs to 20 and checks a job against the
+reservations of the one before.
+The schedule proof stops at 10 and checks only the first admission of a
+trace, with its candidate check and commit in cycles 7 to 9.
+
+The tasks split the assertions of a harness into groups, selected with
+the harness parameters ``CHECK_ORDER``, ``CHECK_JOBS``, ``CHECK_RESV`` and
+``CHECK_SCHED``. Every assertion is in exactly one task, and none was
+changed to make a task pass, except the prefetch room described below.
+The split pays because the solver time of ``abc bmc3`` on all assertions
+together grows much faster with depth than that of each group alone. With
+the load of about 24 on the eight cores, the jobs harness with all its
+assertions took 204 s to reach depth 16, and the proof of 1,500 s had
+reached depth 17. Checked one at a time with ABC on the same model, its
+six assertions took 2, 191, 8, 31, 1 and 51 s to depth 20. The record order is checked on one decision
+whose number the solver picks in the reset cycle, instead of on a queue of
+every decision's tag. The solver tries every number, so the property is
+the same, with one 32-bit register in place of sixteen.
+
+The admit proof of depth 14 never reached a second admission, so its
+reservation assertion was only checked against the empty table after
+reset. At depth 20 its prefetch-room assertion failed in cycle 15, on a
+candidate in ring 3 that was checked against a higher head in ring 2. The
+assertion counted the bound back from the commit and allowed four cycles
+between the candidate's check and the commit, but every higher head that
+is checked moves the commit six cycles later. Interface (Job life cycle, Admission) places the bound
+at the cycle in which the check is made, and the design checks the lead
+there, so the harness now records the time of the candidate's check and
+the assertion uses it. This is a fault of the harness, not of msv_cmd.
+
+The latency assertion is the expensive one. Its five latencies are
+computed twice, once in msv_cmd_calc from the descriptor it was given and
+once in the harness from the admitted descriptor, so the solver has to
+show that two copies of the latency multipliers agree. With the whole
+harness, ``abc bmc3`` (its default solver) had not finished cycle 9 after
+two minutes, with CaDiCaL (``abc bmc3 -c``) cycle 9 took 88 s and cycle 10 more
+than four minutes, and ``smtbmc bitwuzla`` had not finished cycle 9 after
+90 s. Taking the reference latencies from the calculator's own descriptor
+register and checking that register against the admitted descriptor made
+no difference, so the assertion stays in its original form, in its own
+task, at the depth of the first admission.
+
+Results
+~~~~~~~
+
+``make cmd-formal`` runs the eight tasks two at a time and gives each one
+240 s. A time-out, an error or any status other than PASS fails the task,
+and the runner prints the depth, engine, status and time of every task
+and a closing count. The run below took 5 minutes 49 s and 610 s of
+processor time, on the shared machine at a load of about 38 on eight
+cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode
+     - Depth
+     - Engine
+     - Status
+     - Time
+   * - ``jobs order``
+     - bmc
+     - 20
+     - ``abc bmc3``
+     - PASS
+     - 95 s
+   * - ``jobs jobs``
+     - bmc
+     - 20
+     - ``abc bmc3``
+     - PASS
+     - 100 s
+   * - ``fetch bmc``
+     - bmc
+     - 16
+     - ``abc bmc3``
+     - PASS
+     - 149 s
+   * - ``admit sched``
+     - bmc
+     - 10
+     - ``abc bmc3 -c``
+     - PASS
+     - 152 s
+   * - ``admit admit``
+     - bmc
+     - 20
+     - ``abc bmc3``
+     - PASS
+     - 105 s
+   * - ``admit cover``
+     - cover
+     - 20
+     - ``smtbmc yices``
+     - PASS
+     - 40 s
+   * - ``jobs cover``
+     - cover
+     - 12
+     - ``smtbmc yices``
+     - PASS
+     - 30 s
+   * - ``fetch cover``
+     - cover
+     - 12
+     - ``smtbmc yices``
+     - PASS
+     - 4 s
+
+The cover tasks reach a rejected admission in cycle 3, the first admitted
+job in cycle 9 and the second in cycle 18. In the jobs harness a record
+leaves with two jobs in the table in cycle 3, stage 1 starts in cycle 5,
+the record of a job that ran leaves in cycle 8, and a ninth decision goes
+into a reused slot in cycle 9. In the fetch harness a head is taken in
+cycle 4 and a record returns its slot in cycle 5. No proof is unbounded. We did not
+try k-induction or ``abc pdr`` on these harnesses.
+
+Assertions in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound checker ``rtl/ctrl/msv_cmd_chk.sv`` runs in Verilator with every
+msv_cmd test. It holds concurrent assertions for the record order of every
+decision and of each ring, for the deadline flag, for the release cycle of
+stage 1, for the count of descriptors held in heads and the job table, and
+for the limit of eight job slots. The following harness properties have no
+concurrent assertion there yet:
+
+* stage 1 starts at most once per job, and only for a job in the table
+* the record of a job that ran has its start time equal to its release
+* a head register holds the last descriptor taken for its ring until its
+  decision
+* the job slots taken equal the heads plus the jobs not yet recorded, and
+  the completion ring places equal the records owed per ring
+* only a head that is there is taken
+* an admitted job has its parameters in range
+* the stage spacing of an admitted schedule (the checker compares only
+  the span from stage 1 to the end of stage 5 with the total latency)
+* the reservations of an admitted schedule (the checker checks that each
+  stage is free when a job arrives at its ports, which is a consequence)
+* the prefetch room of the release
+
 Continuous integration
 ----------------------
 

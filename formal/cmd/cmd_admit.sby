@@ -1,8 +1,8 @@
 # Admission proofs at K_MAX = 4. From reset the first job is admitted in cycle 9 (selection,
-# five calculator stages, the check of higher heads, commit), and the second one no earlier
-# than cycle 19. The reservation proof runs to depth 20 so that the second admission is
+# five calculator stages, the check of higher heads, commit), and the second one in cycle 18
+# at the earliest. The reservation proof runs to depth 20 so that the second admission is
 # checked against the first one's reservations. The schedule proof stops at depth 10, the
-# first admission, because the latency checks of cycle 9 alone take minutes.
+# first admission, because the latency checks of cycle 9 alone take about two minutes.
 [tasks]
 admit
 sched

@@ -1,3 +1,6 @@
+# Descriptor fetch proofs at K_MAX = 4. Depth 16: one descriptor read is outstanding at a
+# time and a head fills three cycles after its grant, so about seven descriptors are taken,
+# every ring's head can be taken and refilled, and records return their slots.
 [tasks]
 bmc
 cover

@@ -1,7 +1,7 @@
-# Job table proofs at K_MAX = 4. Depth 20: a job with all three exports takes 13 cycles from
-# its decision to its record (prefetch request, read data, release, stage pulses, export
-# responses, record write), so two jobs retire in order, and a ninth decision that reuses a
-# freed slot is made from cycle 9 on.
+# Job table proofs at K_MAX = 4, one task per group of assertions. Depth 20: a job with all
+# three exports takes about 13 cycles from its decision to its record (prefetch request, read
+# data, release, stage pulses, three export requests and responses, record write), so two
+# jobs retire in order, and a ninth decision that reuses a freed slot is made from cycle 9 on.
 [tasks]
 order
 jobs

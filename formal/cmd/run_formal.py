@@ -23,9 +23,10 @@ JOBS = [
     ("fetch", "cover"),
 ]
 
-# Whole run within about 15 minutes on two free cores
+# Eight tasks on two workers: even if every one timed out, the run would end in 16 minutes.
+# The longest task took 152 s at a load of 38 on eight cores.
 WORKERS = int(os.environ.get("FORMAL_JOBS", "2"))
-TIMEOUT = int(os.environ.get("FORMAL_TIMEOUT", "600"))
+TIMEOUT = int(os.environ.get("FORMAL_TIMEOUT", "240"))
 
 
 def task_option(harness, task, section, key):
