@@ -533,26 +533,27 @@ record, so depth 20 sees two jobs retire, and a ninth decision that reuses
 a freed slot can be made from cycle 9 on. The record of a reused slot
 needs about 29 cycles, because every record takes three, and no proof
 reaches it. In the admit harness the first job is admitted in cycle 9
-(selection, five calculator stages, the check of higher heads, commit)
-and the second one in cycle 18 at the earliest, as the cover task finds,
-so the reservation proof runs to 20 and checks a job against the
-reservations of the one before.
-The schedule proof stops at 10 and checks only the first admission of a
-trace, with its candidate check and commit in cycles 7 to 9.
+(selection, five calculator stages, the check of higher heads, commit) and
+the second one in cycle 18 at the earliest, as the cover task finds, so
+the reservation proof runs to 20 and checks a job against the reservations
+of the one before. The schedule proof stops at 10, so it checks only an
+admission in cycle 9, the earliest one, whose candidate was selected at
+once and had no higher head to check.
 
-The tasks split the assertions of a harness into groups, selected with
-the harness parameters ``CHECK_ORDER``, ``CHECK_JOBS``, ``CHECK_RESV`` and
+The tasks split the assertions of a harness into groups, selected with the
+harness parameters ``CHECK_ORDER``, ``CHECK_JOBS``, ``CHECK_RESV`` and
 ``CHECK_SCHED``. Every assertion is in exactly one task, and none was
-changed to make a task pass, except the prefetch room described below.
-The split pays because the solver time of ``abc bmc3`` on all assertions
+changed to make a task pass, except the prefetch room described below. The
+split pays because the solver time of ``abc bmc3`` on all assertions
 together grows much faster with depth than that of each group alone. With
 the load of about 24 on the eight cores, the jobs harness with all its
 assertions took 204 s to reach depth 16, and the proof of 1,500 s had
 reached depth 17. Checked one at a time with ABC on the same model, its
-six assertions took 2, 191, 8, 31, 1 and 51 s to depth 20. The record order is checked on one decision
-whose number the solver picks in the reset cycle, instead of on a queue of
-every decision's tag. The solver tries every number, so the property is
-the same, with one 32-bit register in place of sixteen.
+six assertions took 2, 191, 8, 31, 1 and 51 s to depth 20. The record
+order is checked on one decision whose number the solver picks in the
+reset cycle, instead of on a queue of every decision's tag. The solver
+tries every number, so the property is the same, with one 32-bit register
+in place of sixteen.
 
 The admit proof of depth 14 never reached a second admission, so its
 reservation assertion was only checked against the empty table after
@@ -560,32 +561,36 @@ reset. At depth 20 its prefetch-room assertion failed in cycle 15, on a
 candidate in ring 3 that was checked against a higher head in ring 2. The
 assertion counted the bound back from the commit and allowed four cycles
 between the candidate's check and the commit, but every higher head that
-is checked moves the commit six cycles later. Interface (Job life cycle, Admission) places the bound
-at the cycle in which the check is made, and the design checks the lead
-there, so the harness now records the time of the candidate's check and
-the assertion uses it. This is a fault of the harness, not of msv_cmd.
+is checked moves the commit six cycles later. Interface (Job life cycle,
+Admission) places the bound at the cycle in which the check is made, and
+the design checks the lead there, so the harness now records the time of
+the candidate's check and the assertion uses it. This is a fault of the
+harness, not of msv_cmd.
 
 The latency assertion is the expensive one. Its five latencies are
 computed twice, once in msv_cmd_calc from the descriptor it was given and
 once in the harness from the admitted descriptor, so the solver has to
 show that two copies of the latency multipliers agree. With the whole
 harness, ``abc bmc3`` (its default solver) had not finished cycle 9 after
-two minutes, with CaDiCaL (``abc bmc3 -c``) cycle 9 took 88 s and cycle 10 more
-than four minutes, and ``smtbmc bitwuzla`` had not finished cycle 9 after
-90 s. Taking the reference latencies from the calculator's own descriptor
-register and checking that register against the admitted descriptor made
-no difference, so the assertion stays in its original form, in its own
-task, at the depth of the first admission.
+two minutes, with CaDiCaL (``abc bmc3 -c``) cycle 9 took 88 s and cycle 10
+more than four minutes, and ``smtbmc bitwuzla`` had not finished cycle 9
+after 90 s. Taking the reference latencies from the calculator's own
+descriptor register and checking that register against the admitted
+descriptor made no difference, so the assertion stays in its original
+form, in its own task, at the depth of the first admission.
 
 Results
 ~~~~~~~
 
 ``make cmd-formal`` runs the eight tasks two at a time and gives each one
-240 s. A time-out, an error or any status other than PASS fails the task,
-and the runner prints the depth, engine, status and time of every task
-and a closing count. The run below took 5 minutes 49 s and 610 s of
-processor time, on the shared machine at a load of about 38 on eight
-cores.
+240 s (``FORMAL_TIMEOUT`` sets another limit, ``FORMAL_JOBS`` another
+number of workers). A time-out, an error or any status other than PASS
+fails the task, and the runner stops the solvers of a task that times
+out. It prints the depth, engine, status and time of every task and a
+closing count. With ``FORMAL_TIMEOUT=25`` seven tasks report TIMEOUT and
+the target fails. The run below was made with a limit of 600 s, on the
+shared machine at a load of about 38 on eight cores, and took 5 minutes
+49 s and 610 s of processor time.
 
 .. list-table::
    :header-rows: 1
