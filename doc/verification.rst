@@ -588,9 +588,9 @@ number of workers). A time-out, an error or any status other than PASS
 fails the task, and the runner stops the solvers of a task that times
 out. It prints the depth, engine, status and time of every task and a
 closing count. With ``FORMAL_TIMEOUT=25`` seven tasks report TIMEOUT and
-the target fails. The run below was made with a limit of 600 s, on the
-shared machine at a load of about 38 on eight cores, and took 5 minutes
-49 s and 610 s of processor time.
+the target fails. The run below was made on the shared machine at a load
+of about 40 on eight cores, and took 6 minutes 34 s and 635 s of
+processor time. The longest task used 173 of its 240 s there.
 
 .. list-table::
    :header-rows: 1
@@ -606,43 +606,43 @@ shared machine at a load of about 38 on eight cores, and took 5 minutes
      - 20
      - ``abc bmc3``
      - PASS
-     - 95 s
+     - 115 s
    * - ``jobs jobs``
      - bmc
      - 20
      - ``abc bmc3``
      - PASS
-     - 100 s
+     - 123 s
    * - ``fetch bmc``
      - bmc
      - 16
      - ``abc bmc3``
      - PASS
-     - 149 s
+     - 165 s
    * - ``admit sched``
      - bmc
      - 10
      - ``abc bmc3 -c``
      - PASS
-     - 152 s
+     - 173 s
    * - ``admit admit``
      - bmc
      - 20
      - ``abc bmc3``
      - PASS
-     - 105 s
+     - 112 s
    * - ``admit cover``
      - cover
      - 20
      - ``smtbmc yices``
      - PASS
-     - 40 s
+     - 41 s
    * - ``jobs cover``
      - cover
      - 12
      - ``smtbmc yices``
      - PASS
-     - 30 s
+     - 32 s
    * - ``fetch cover``
      - cover
      - 12

@@ -24,7 +24,7 @@ JOBS = [
 ]
 
 # Eight tasks on two workers: even if every one timed out, the run would end in 16 minutes.
-# The longest task took 152 s at a load of 38 on eight cores.
+# The longest task took 173 s at a load of 40 on eight cores.
 WORKERS = int(os.environ.get("FORMAL_JOBS", "2"))
 TIMEOUT = int(os.environ.get("FORMAL_TIMEOUT", "240"))
 
