@@ -131,6 +131,16 @@ class msv_tb_firmware;
     end
   endtask
 
+  // Jobs in list order, each with its own doorbell, and never more than slots jobs without a
+  // record. A descriptor that waits for a job slot is not a head, so a later job of another
+  // ring could otherwise be admitted ahead of it.
+  task post_in_order(msv_tb_job jobs[$], int slots = msv_pkg::JOB_SLOTS);
+    foreach (jobs[i]) begin
+      while (scoreboard.outstanding() >= slots) @(apb.vif.cb);
+      post_one(jobs[i]);
+    end
+  endtask
+
   task post_one(msv_tb_job job);
     msv_tb_job jobs[$];
     jobs.push_back(job);

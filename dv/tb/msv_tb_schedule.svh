@@ -132,6 +132,24 @@ class msv_tb_schedule;
     return (names == "") ? " none" : names;
   endfunction
 
+  // Last cycle up to which the admission rules let a job hold its job slot: its stage 5 finish
+  // or the end of its last export bank reservation, when an unfinished export is aborted
+  function longint slot_hold_end(msv_tb_job job, longint release_time);
+    longint hold_end;
+    hold_end = release_time + total_latency(job);
+    for (int kind = 0; kind < 3; kind++) begin
+      if (wants_export(job, kind)) begin
+        longint bank_end;
+        int stage;
+        stage = producer_stage(kind);
+        bank_end = release_time + stage_offset(job, stage) + stage_latency(job, stage) +
+            drain_bound(export_beats(job, kind));
+        if (bank_end > hold_end) hold_end = bank_end;
+      end
+    end
+    return hold_end;
+  endfunction
+
   function msv_tb_schedule copy();
     msv_tb_schedule state;
     state = new this;

@@ -69,13 +69,19 @@ class msv_tb_test;
     end
   endfunction
 
-  // Releases in list order for jobs on several rings. A candidate is rejected when a head of a
-  // higher-priority ring would not be admissible right after it, so every head is also placed
-  // where it fits in the state left by each lower-priority job admitted while it waited.
+  // Record write through slow memory and its read by the firmware, after the job slot frees
+  localparam longint RECORD_MARGIN = 2000;
+
+  // Releases in list order for jobs on several rings, posted with post_in_order. A candidate is
+  // rejected when a head of a higher-priority ring would not be admissible right after it, so
+  // every head is also placed where it fits in the state left by each lower-priority job
+  // admitted while it waited. A job is posted only once the record of the job JOB_SLOTS places
+  // earlier has been read, and its release leaves the lead after the latest cycle of that.
   function void place_rings(msv_tb_job jobs[$], longint unsigned not_before, int gap_max = 0);
     msv_tb_schedule states[$];
     int state_ring[$];
     int head_since[4];
+    longint record_by[$];
     longint release_time;
     longint in_order;
     longint slack;
@@ -84,8 +90,14 @@ class msv_tb_test;
     foreach (head_since[ring]) head_since[ring] = 0;
     foreach (jobs[i]) begin
       int ring;
+      longint hold_end;
       ring = jobs[i].ring;
       if (i > 0) release_time += (gap_max > 0 && $urandom_range(0, 1)) ? $urandom_range(1, gap_max) : 1;
+      if (i >= msv_pkg::JOB_SLOTS) begin
+        longint posted_by;
+        posted_by = record_by[i-msv_pkg::JOB_SLOTS] + longint'(env.earliest_lead());
+        if (posted_by > release_time) release_time = posted_by;
+      end
       release_time = env.schedule.earliest_release(jobs[i], release_time);
       in_order = release_time;
       for (int state = head_since[ring]; state < states.size(); state++) begin
@@ -118,6 +130,9 @@ class msv_tb_test;
                           env.schedule.binding(jobs[i], release_time)
                           ));
       env.schedule.admit(jobs[i], release_time);
+      hold_end = env.schedule.slot_hold_end(jobs[i], release_time) + RECORD_MARGIN;
+      if (i > 0 && record_by[i-1] > hold_end) hold_end = record_by[i-1];
+      record_by.push_back(hold_end);
       states.push_back(env.schedule.copy());
       state_ring.push_back(ring);
       head_since[ring] = states.size();
@@ -472,7 +487,9 @@ class msv_tb_test_rings extends msv_tb_test;
     for (int i = 0; i < 12; i++) begin
       jobs.push_back(env.new_job($urandom_range(0, 3), 4));
     end
-    run_stream(jobs);
+    place_rings(jobs, env.now() + env.earliest_lead());
+    env.firmware.post_in_order(jobs);
+    env.wait_records(last_finish(jobs) - env.now() + 30_000);
   endtask
 endclass
 
@@ -1355,7 +1372,7 @@ class msv_tb_test_random extends msv_tb_test;
     msv_tb_job jobs[$];
     for (int i = 0; i < job_count; i++) jobs.push_back(draw_job());
     place_rings(jobs, env.now() + env.earliest_lead(), gap_max);
-    env.firmware.post(jobs);
+    env.firmware.post_in_order(jobs);
     env.wait_records(last_finish(jobs) - env.now() + 60_000);
   endtask
 
@@ -1366,7 +1383,7 @@ class msv_tb_test_random extends msv_tb_test;
     int waits;
     for (int i = 0; i < 4; i++) jobs.push_back(draw_job());
     place_rings(jobs, env.now() + env.earliest_lead());
-    env.firmware.post(jobs);
+    env.firmware.post_in_order(jobs);
     while (env.scoreboard.records == 0 && env.scoreboard.outstanding() > 0 &&
            env.cycle < env.max_cycles / 2) begin
       @(env.sys.cb);
