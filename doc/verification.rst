@@ -655,8 +655,13 @@ job in cycle 9 and the second in cycle 18. In the jobs harness a record
 leaves with two jobs in the table in cycle 3, stage 1 starts in cycle 5,
 the record of a job that ran leaves in cycle 8, and a ninth decision goes
 into a reused slot in cycle 9. In the fetch harness a head is taken in
-cycle 4 and a record returns its slot in cycle 5. No proof is unbounded. We did not
-try k-induction or ``abc pdr`` on these harnesses.
+cycle 4 and a record returns its slot in cycle 5.
+
+No proof is unbounded. ``abc pdr`` ran for 420 s on the assertions of
+``fetch bmc`` and of ``jobs jobs``. It proved one of the four assertions
+of the jobs group and none of the fetch group, so the tasks stay bounded.
+k-induction was not tried, because the harnesses have no strengthening
+invariants for it.
 
 Assertions in the testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
