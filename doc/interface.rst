@@ -412,9 +412,11 @@ The block holds the next descriptor of every enabled, non-empty ring in a
 head register. It fetches a descriptor only when it can also reserve a job
 slot (eight in all) and a place in the ring's completion ring, counting
 unread records and records of jobs already taken. A ring that cannot
-reserve them waits without blocking the other rings. DRING_HEAD advances
-when the descriptor is taken into the head register, so every descriptor
-that the block takes produces exactly one record, in the order taken.
+reserve them waits without blocking the other rings. A job slot is held
+from the descriptor fetch until the write response of the job's record.
+DRING_HEAD advances when the descriptor is taken into the head register,
+so every descriptor that the block takes produces exactly one record, in
+the order taken.
 
 A head register is refilled in ring priority order. A doorbell write that
 meets a refill of the same ring is seen by the next fetch decision, so the
@@ -536,8 +538,13 @@ Selection
   the new head may have the earliest release. A ring refills while its
   descriptor read is in flight, and while its head register is empty and
   it could fetch (enabled, not halted, DRING_HEAD different from
-  DRING_TAIL, and a job slot and a completion place free). A ring that
-  cannot reserve a job slot or a place does not hold up selection. A
+  DRING_TAIL, and a job slot and a completion place free). Selection also
+  waits in the first cycle of a head that has just arrived or whose
+  release has just become known. A ring that cannot reserve a job slot or
+  a place does not hold up selection. Its next descriptor is not a head,
+  so a job of another ring with a later release can be admitted first,
+  and the waiting job is then checked against it. Firmware that relies on
+  release order across rings keeps at most eight jobs without a record. A
   higher-priority head whose release becomes known while a candidate is
   being checked restarts the check, and any other head that arrives then
   waits for the next selection.
@@ -574,6 +581,9 @@ Admission
   finish there, its granules, and each export bank it requests from the
   producer's start to the producer's finish plus the drain bound
   ``D = 112 × ⌈B/16⌉ + WRITE_ALLOW``, where B is the export's beat count.
+  SIGMA and V share one bank, so its B is the sum of the beat counts of
+  the two that the job requests, rounded up once (T = 13 and K = 16 give
+  4 + 52 = 56 beats and D = 448 + WRITE_ALLOW).
   Reservations are kept on an internal cycle counter, not on the
   timebase.
 

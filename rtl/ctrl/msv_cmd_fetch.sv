@@ -49,6 +49,7 @@ module msv_cmd_fetch
   logic [RINGS-1:0] head_known_q;
   logic [RINGS-1:0] head_past_q;
   logic [RINGS-1:0] head_eligible_q;
+  logic [RINGS-1:0] head_changed_q;
   logic [RINGS-1:0][CYCLE_W-1:0] head_release_q;
   logic [CYCLE_W-1:0] horizon_q;
 
@@ -219,6 +220,7 @@ module msv_cmd_fetch
       head_known_q <= '0;
       head_past_q <= '0;
       head_eligible_q <= '0;
+      head_changed_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         logic [SLOT_DIST_W-1:0] distance;
@@ -249,6 +251,9 @@ module msv_cmd_fetch
         head_eligible_q[r] <= (head_state_q[r] == HEAD_FULL) && head_known_q[r] && cycle_ge(
             horizon_q, head_release_q[r]
         );
+        head_changed_q[r] <= ((head_state_q[r] == HEAD_FETCH) && dma_cmd_desc_rsp_valid
+            && (rsp_ring == RING_W'(r))) || ((head_state_q[r] == HEAD_FULL) && !head_known_q[r]
+            && head_desc_q[r].slot_rel && !head_past_q[r] && (distance == '0));
       end
     end
   end
@@ -285,9 +290,11 @@ module msv_cmd_fetch
       fetch_admit_head[r].desc = head_desc_q[r];
       // A ring that wants to fetch counts as refilling, so nothing is selected in the gap
       // between the take of a head and the grant of the ring's next fetch. While any request
-      // is pending, its own ring is already in HEAD_FETCH.
+      // is pending, its own ring is already in HEAD_FETCH. A head that has just landed or just
+      // become known holds selection for one more cycle, because its eligibility is registered
+      // and would otherwise miss the selection it may win.
       fetch_admit_refilling[r] = (regs_cmd_cfg.ring[r].enable && (head_state_q[r] == HEAD_FETCH))
-          || want[r];
+          || want[r] || head_changed_q[r];
       fetch_ring_stat[r].dring_head = dring_head_q[r];
       fetch_ring_stat[r].cring_head = cring_head_q[r];
       fetch_ring_stat[r].halted = halted_q[r];
