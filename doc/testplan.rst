@@ -143,7 +143,8 @@ mid-traffic.
      - 
    * - ``rings``
      - Twelve jobs spread over the four rings, releases interleaved at the
-       earliest admissible spacing. All must run.
+       earliest admissible spacing and placed by the priority rule below.
+       All must run.
      - ``ring_0`` to ``ring_3``
      - R5
    * - ``s1_conflict``
@@ -341,10 +342,11 @@ mid-traffic.
 
 A candidate is rejected when a head of a higher-priority ring would not be
 admissible right after it, even if that head would fit once the jobs
-released before it are admitted. ``random`` therefore places each job where
-it is admissible both in order and right after every lower-priority job
-admitted while it is a head, so that no rejection is expected. The older
-``rings`` test places releases in order only.
+released before it are admitted. ``random`` and ``rings`` therefore place
+each job where it is admissible both in order and right after every
+lower-priority job admitted while it is a head, and post the jobs in order
+within the eight job slots (Verification, section "Top-level testbench"),
+so that no rejection is expected.
 
 Requirement corner cases
 ------------------------

@@ -406,6 +406,13 @@ released before it may still fail right after a lower-priority candidate.
 The tests' ``place_rings`` keeps a copy of the schedule after every
 admission and places each job where it is admissible in order and in the
 copy left by each lower-priority job admitted while it waited as a head.
+The order holds only if every job is a head before any later job is
+selected. A descriptor that waits for a job slot is not a head, so these
+streams are posted by ``post_in_order``, one job at a time with its own
+doorbell and never more than eight jobs without a record. Each release
+then also leaves the lead after the latest cycle by which the record of
+the job eight places earlier is read (its stage 5 finish or last export
+bank end, plus 2,000 cycles for the record write and its read).
 
 There is one testbench binary per shipped build, in
 ``build/tb/<build>/obj``. The design is verilated on its own into a
