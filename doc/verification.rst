@@ -596,8 +596,9 @@ fails the task, and the runner stops the solvers of a task that times
 out. It prints the depth, engine, status and time of every task and a
 closing count. With ``FORMAL_TIMEOUT=25`` seven tasks report TIMEOUT and
 the target fails. The run below was made on the shared machine at a load
-of about 40 on eight cores, and took 6 minutes 34 s and 635 s of
-processor time. The longest task used 173 of its 240 s there.
+of about 33 on eight cores, and took 5 minutes 40 s and 568 s of
+processor time. The longest task used 159 of its 240 s there, and 173 s
+in an earlier run at a load of about 40.
 
 .. list-table::
    :header-rows: 1
@@ -613,43 +614,43 @@ processor time. The longest task used 173 of its 240 s there.
      - 20
      - ``abc bmc3``
      - PASS
-     - 115 s
+     - 87 s
    * - ``jobs jobs``
      - bmc
      - 20
      - ``abc bmc3``
      - PASS
-     - 123 s
+     - 99 s
    * - ``fetch bmc``
      - bmc
      - 16
      - ``abc bmc3``
      - PASS
-     - 165 s
+     - 148 s
    * - ``admit sched``
      - bmc
      - 10
      - ``abc bmc3 -c``
      - PASS
-     - 173 s
+     - 159 s
    * - ``admit admit``
      - bmc
      - 20
      - ``abc bmc3``
      - PASS
-     - 112 s
+     - 105 s
    * - ``admit cover``
      - cover
      - 20
      - ``smtbmc yices``
      - PASS
-     - 41 s
+     - 39 s
    * - ``jobs cover``
      - cover
      - 12
      - ``smtbmc yices``
      - PASS
-     - 32 s
+     - 30 s
    * - ``fetch cover``
      - cover
      - 12
