@@ -612,6 +612,15 @@ reached memory but a write address or a write response of the export came
 after the reservation end, and the flag alone does not tell whether words
 are missing.
 
+An export ends in the cycle the write response of its last burst arrives.
+An export stopped by WRITE_OVERRUN ends at that response or at its
+reservation end, whichever is later. The reservation end is the cycle in
+which the next job's producer may start on the bank, which on the
+timebase is the producer's finish plus D. An export that was stopped
+before it issued any burst therefore ends exactly at its reservation end.
+For example, a Gram export of 18 beats with WRITE_ALLOW 256 ends 480
+cycles after stage 1 finished if the write port never served it.
+
 .. list-table::
    :header-rows: 1
 
@@ -687,8 +696,9 @@ A record is 64 bytes, eight little-endian 64-bit words, at
    * - 3
      - 63:0
      - wb_time
-     - Timebase when the last export write response arrived (equal to
-       finish_time when no export was requested), 0 if the job did not run
+     - Timebase in the cycle the last requested export ended (see
+       Exports), equal to finish_time when no export was requested, 0 if
+       the job did not run
    * - 4
      - 7:0
      - rank

@@ -258,6 +258,7 @@ package msv_pkg;
     msv_export_e kind;
     logic bus_error;
     logic overrun;
+    logic stopped;
   } msv_exp_rsp_t;
 
   typedef struct packed {

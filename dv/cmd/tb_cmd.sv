@@ -379,6 +379,7 @@ module tb_cmd;
       p.rsp.bus_error = is_err(cmd_dma_exp_req.addr);
       if (p.rsp.bus_error) report_buserr(cmd_dma_exp_req.addr, 2'd2, int'(cmd_dma_exp_req.ring));
       p.rsp.overrun = 1'b0;
+      p.rsp.stopped = 1'b0;
       exp_q.push_back(p);
       exp_log.push_back(cmd_dma_exp_req);
       exp_log_tb.push_back(timebase);

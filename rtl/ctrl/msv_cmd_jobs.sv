@@ -68,6 +68,7 @@ module msv_cmd_jobs
   // An export response reaches us 3 cycles after the B handshake of its last burst (the done
   // flop in msv_dma_wr, then the in-flight count and the response flop in msv_dma_wsched).
   // wb_time takes the timebase from that many cycles back, which stays exact across a jump.
+  // A stopped export has no such response and ends at its reservation end instead.
   localparam int unsigned EXP_RSP_DELAY = 3;
 
   typedef enum logic [1:0] {
@@ -105,6 +106,9 @@ module msv_cmd_jobs
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] start_time_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] finish_time_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_time_q;
+  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] stop_time_q;
+  logic [TRACKERS-1:0][CYCLE_W-1:0] track_end_time;
+  logic [CYCLE_W-1:0] ret_wb_time;
   logic [EXP_RSP_DELAY-1:0][CYCLE_W-1:0] timebase_history_q;
   logic [JOB_SLOTS-1:0][K_W-1:0] rank_q;
   logic [JOB_SLOTS-1:0][NDEFL_W-1:0] ndefl_q;
@@ -317,6 +321,13 @@ module msv_cmd_jobs
     end
   end
 
+  // Reservation ends on the timebase, for the wb_time of a stopped export
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      track_end_time[i] = track_end_q[i] + (timebase - time_now);
+    end
+  end
+
   assign cmd_dma_exp_abort_valid = abort_fire;
   assign cmd_dma_exp_abort.kind  = msv_export_e'(abort_index[TRACKER_W-1:1]);
   assign cmd_dma_exp_abort.bank  = abort_index[0];
@@ -435,7 +446,9 @@ module msv_cmd_jobs
     logic [FLAGS_W-1:0] flags;
     e = entry_q[ret_slot];
     flags = flags_q[ret_slot];
-    if (ret_ran && (e.deadline_time != '0) && (wb_time_q[ret_slot] > e.deadline_time)) begin
+    ret_wb_time = (stop_time_q[ret_slot] > wb_time_q[ret_slot]) ? stop_time_q[ret_slot]
+                                                                : wb_time_q[ret_slot];
+    if (ret_ran && (e.deadline_time != '0) && (ret_wb_time > e.deadline_time)) begin
       flags[FLAG_DEADLINE_MISS] = 1'b1;
     end
     ret_record = '0;
@@ -449,7 +462,7 @@ module msv_cmd_jobs
     if (ret_ran) begin
       ret_record.start_time = start_time_q[ret_slot];
       ret_record.finish_time = finish_time_q[ret_slot];
-      ret_record.wb_time = wb_time_q[ret_slot];
+      ret_record.wb_time = ret_wb_time;
       ret_record.rank = 8'(rank_q[ret_slot]);
       ret_record.ndefl = ndefl_q[ret_slot];
     end
@@ -645,6 +658,7 @@ module msv_cmd_jobs
         start_time_q[s] <= '0;
         finish_time_q[s] <= '0;
         wb_time_q[s] <= '0;
+        stop_time_q[s] <= '0;
         rank_q[s] <= '0;
         ndefl_q[s] <= '0;
       end else begin
@@ -655,8 +669,15 @@ module msv_cmd_jobs
           ndefl_q[s] <= ub_cmd_job.ndefl;
           if (exp_need_q[s] == '0) wb_time_q[s] <= timebase;
         end
-        if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot)) begin
+        if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot) && !dma_cmd_exp_rsp.stopped)
+        begin
           wb_time_q[s] <= timebase_history_q[EXP_RSP_DELAY-1];
+        end
+        for (int i = 0; i < TRACKERS; i++) begin
+          if ((track_drop[i] || (abort_fire && (abort_index == TRACKER_W'(i))))
+              && (track_slot_q[i] == slot)) begin
+            stop_time_q[s] <= track_end_time[i];
+          end
         end
       end
     end

@@ -3,7 +3,8 @@
 // scales, then one segment per column) and offers its next burst of at most 16 beats that stays
 // inside a 4 KB page. The ready exports and the record slot are served round-robin, one burst
 // per grant. An entry answers once it has issued its last burst, or was aborted, and every
-// write response of its bursts has arrived.
+// write response of its bursts has arrived. An aborted entry whose last write response came
+// before the abort answers as stopped, because its end is the abort and not a response.
 module msv_dma_wsched
   import msv_pkg::*;
   import msv_dma_pkg::*;
@@ -69,6 +70,7 @@ module msv_dma_wsched
   logic                             entry_issued     [EXP_ENTRIES];
   logic                             entry_aborted    [EXP_ENTRIES];
   logic                             entry_error      [EXP_ENTRIES];
+  logic                             entry_late       [EXP_ENTRIES];
   logic         [OUTSTANDING_W-1:0] entry_inflight   [EXP_ENTRIES];
   exp_entry_t                       entry            [EXP_ENTRIES];
 
@@ -77,6 +79,7 @@ module msv_dma_wsched
   logic                             entry_seg_end    [EXP_ENTRIES];
   logic         [  EXP_ENTRIES-1:0] entry_abort_hit;
   logic         [  EXP_ENTRIES-1:0] entry_done;
+  logic         [  EXP_ENTRIES-1:0] entry_stopped;
 
   logic                             intake_on;
 
@@ -218,6 +221,7 @@ module msv_dma_wsched
     assign wsched_wr_stop[e] = entry_aborted[e] || entry_abort_hit[e];
     assign entry_done[e] = entry_valid[e] && (entry_issued[e] || entry_aborted[e]) &&
         (entry_inflight[e] == '0);
+    assign entry_stopped[e] = entry_aborted[e] && !entry_late[e];
   end
 
   assign req[REC_REQ] = rec_valid && !rec_granted;
@@ -314,12 +318,14 @@ module msv_dma_wsched
         entry_issued[e]   <= 1'b0;
         entry_aborted[e]  <= 1'b0;
         entry_error[e]    <= 1'b0;
+        entry_late[e]     <= 1'b0;
         entry_inflight[e] <= '0;
       end else if (alloc_here) begin
         entry_valid[e]    <= 1'b1;
         entry_issued[e]   <= setup_issued;
         entry_aborted[e]  <= 1'b0;
         entry_error[e]    <= 1'b0;
+        entry_late[e]     <= 1'b0;
         entry_inflight[e] <= '0;
       end else begin
         if (respond_here) entry_valid[e] <= 1'b0;
@@ -328,6 +334,7 @@ module msv_dma_wsched
           entry_issued[e] <= 1'b1;
         end
         if (done_here && wr_wsched_done_error) entry_error[e] <= 1'b1;
+        if (done_here && (entry_aborted[e] || entry_abort_hit[e])) entry_late[e] <= 1'b1;
         if (grant_here != done_here) begin
           entry_inflight[e] <= grant_here ? entry_inflight[e] + OUTSTANDING_W'(1)
                                           : entry_inflight[e] - OUTSTANDING_W'(1);
@@ -355,12 +362,20 @@ module msv_dma_wsched
     end
   end
 
-  // One export response a cycle
+  // One export response a cycle, an entry that ended on a write response first. At most one
+  // such entry becomes done per cycle, so its response keeps the fixed delay that msv_cmd
+  // relies on for wb_time. Stopped entries carry no time and can wait.
   always_comb begin
     done_any = 1'b0;
     done_idx = '0;
     for (int e = EXP_ENTRIES - 1; e >= 0; e--) begin
-      if (entry_done[e]) begin
+      if (entry_done[e] && entry_stopped[e]) begin
+        done_any = 1'b1;
+        done_idx = EXP_IDX_W'(e);
+      end
+    end
+    for (int e = EXP_ENTRIES - 1; e >= 0; e--) begin
+      if (entry_done[e] && !entry_stopped[e]) begin
         done_any = 1'b1;
         done_idx = EXP_IDX_W'(e);
       end
@@ -381,6 +396,7 @@ module msv_dma_wsched
       dma_cmd_exp_rsp.kind      <= entry[done_idx].kind;
       dma_cmd_exp_rsp.bus_error <= entry_error[done_idx];
       dma_cmd_exp_rsp.overrun   <= entry_aborted[done_idx];
+      dma_cmd_exp_rsp.stopped   <= entry_stopped[done_idx];
     end
   end
 
