@@ -386,6 +386,11 @@ timebase of the last write response of the job's exports (or finish_time
 when none was requested), DEADLINE_MISS exactly when wb_time is later than
 release_time plus the deadline, WRITE_BUS_ERROR exactly when one of its
 export bursts got an error response, and rank and ndefl from the model.
+With WRITE_OVERRUN, wb_time must be the latest end of the job's exports as
+the interface specification defines it (section "Exports"). The record does
+not say which export was stopped, so an export whose responses all came
+before its reservation end may end at either of the two, and one without
+any response must end at its reservation end.
 A job that did not run must have zero times, rank and ndefl, and must
 not have written any export byte.
 

@@ -34,6 +34,7 @@ class msv_tb_env;
     time_generator = new(sys);
     scoreboard = new(memory);
     schedule = new();
+    scoreboard.schedule = schedule;
     firmware = new(apb, memory, scoreboard);
     next_tag = $urandom_range(0, 32'h0fff_ffff);
     timebase_start = {24'h0, 40'($urandom)} + 64'h0000_0001_0000_0000;

@@ -2,6 +2,7 @@
 
 class msv_tb_scoreboard;
   msv_tb_axi_memory memory;
+  msv_tb_schedule schedule;
 
   msv_tb_job pending[4][$];
   msv_tb_job jobs[$];
@@ -359,6 +360,47 @@ class msv_tb_scoreboard;
     return latest;
   endfunction
 
+  // wb_time of a job with WRITE_OVERRUN. An export ends at its last write response, or at the
+  // later of that and its reservation end when the overrun stopped it. The record does not say
+  // which export was stopped, so an export with every response before its reservation end may
+  // end at either, and one with no response must have been stopped.
+  function bit overrun_wb_time_ok(msv_tb_job job, longint unsigned start_time,
+                                  longint unsigned wb_time, output longint unsigned low,
+                                  output longint unsigned high);
+    bit candidate = 0;
+    low  = 0;
+    high = 0;
+    for (int bank = 0; bank < 3; bank++) begin
+      int stage;
+      longint unsigned reservation_end;
+      longint unsigned response;
+      longint unsigned end_low;
+      longint unsigned end_high;
+      bit any;
+      if (!schedule.wants_export(job, bank)) continue;
+      stage = msv_tb_schedule::producer_stage(bank);
+      reservation_end = start_time + msv_tb_schedule::stage_offset(job, stage) +
+          msv_tb_schedule::stage_latency(job, stage) +
+          schedule.drain_bound(schedule.export_beats(job, bank));
+      any = 0;
+      response = 0;
+      for (int kind = 0; kind < 4; kind++) begin
+        int key;
+        if (((kind == 0) ? 0 : (kind == 3) ? 2 : 1) != bank) continue;
+        key = owner_key(job, kind);
+        if (!job.out_mask[export_bit(kind)] || !memory.owner_b_count.exists(key)) continue;
+        any = 1;
+        if (memory.owner_last_b_timebase[key] > response) response = memory.owner_last_b_timebase[key];
+      end
+      end_low  = any ? response : reservation_end;
+      end_high = (response > reservation_end) ? response : reservation_end;
+      if (end_low > low) low = end_low;
+      if (end_high > high) high = end_high;
+      if (wb_time == end_low || wb_time == end_high) candidate = 1;
+    end
+    return candidate && wb_time >= low && wb_time <= high;
+  endfunction
+
   function void sample_cover(msv_tb_job job, int outcome, bit [3:0] flags, bit phase);
     string outcome_names[6];
     string flag_names[4];
@@ -511,6 +553,13 @@ class msv_tb_scoreboard;
                                wb_time,
                                finish_time
                                ));
+        end else if (flags[FLAG_WRITE_OVERRUN]) begin
+          longint unsigned low;
+          longint unsigned high;
+          msv_tb_report::check(overrun_wb_time_ok(job, start_time, wb_time, low, high),
+                               $sformatf(
+                               "%s: wb_time %0d with WRITE_OVERRUN, expected an export end from %0d to %0d",
+                               job.describe(), wb_time, low, high));
         end else begin
           msv_tb_report::check(
               any_response && wb_time == last_b, $sformatf(
