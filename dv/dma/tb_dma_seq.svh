@@ -59,7 +59,7 @@ task automatic test_desc();
 endtask
 
 // Prefetches of random shape, rows placed across 4 KB pages
-task automatic test_prefetch(int unsigned count, bit inject_error);
+task automatic test_prefetch(int unsigned count, bit inject_error, int error_ring = -1);
   int unsigned slots[$];
   int unsigned ms[$];
   int unsigned bursts;
@@ -82,6 +82,7 @@ task automatic test_prefetch(int unsigned count, bit inject_error);
     longint unsigned stride;
     addr_t a;
     ring = $urandom_range(RINGS - 1);
+    if (inject_error && j == err_slot && error_ring >= 0) ring = error_ring;
     k = $urandom_range(K_MAX, 1);
     m = $urandom_range(GRANULE_ROWS, k);
     stride = 32 * $urandom_range(40, (k + 7) / 8);
@@ -258,7 +259,7 @@ function automatic msv_exp_req_t rand_exp(msv_export_e kind, bit bank, int unsig
   return r;
 endfunction
 
-task automatic test_exports(int unsigned rounds, bit inject_error);
+task automatic test_exports(int unsigned rounds, bit inject_error, int error_ring = -1);
   for (int unsigned round = 0; round < rounds; round++) begin
     msv_exp_req_t reqs[3];
     bit bank;
@@ -275,6 +276,7 @@ task automatic test_exports(int unsigned rounds, bit inject_error);
       reqs[kind] = rand_exp(msv_export_e'(kind), bank, kind + 1);
       expect_export(reqs[kind]);
     end
+    if (inject_error && error_ring >= 0) reqs[err_kind].ring = RING_W'(error_ring);
     if (inject_error) begin
       addr_t first;
       first = '1;
@@ -603,6 +605,10 @@ task automatic test_overrun(msv_export_e kind, bit int16, stall_e stall, bit han
     if (exp_rsps[i].slot == 3'd2) begin
       check(exp_rsps[i].overrun && !exp_rsps[i].bus_error && exp_rsps[i].kind == kind, $sformatf(
             "%s: overrun flagged", what));
+      // Write responses come 300 cycles after the bursts, so some arrive after the abort
+      if (stall == STALL_B) begin
+        check(!exp_rsps[i].stopped, $sformatf("%s: ended on a write response", what));
+      end
     end else begin
       check(!exp_rsps[i].overrun && !exp_rsps[i].bus_error && exp_rsps[i].slot == 3'd6,
             $sformatf("%s: next export complete", what));
@@ -787,6 +793,60 @@ task automatic test_mixed();
   mem_config(100, 100, 2, 8);
 endtask
 
+// A channel read error and an export write error on each ring
+task automatic test_bus_error_rings();
+  for (int ring = 0; ring < RINGS; ring++) begin
+    test_prefetch(2, 1, ring);
+    test_exports(1, 1, ring);
+  end
+endtask
+
+// Abort of an export that never got a burst, behind one whose bursts wait for AWREADY. The first
+// ends at the abort and answers as stopped, the second ends on its late write responses.
+task automatic test_abort_unissued();
+  msv_exp_req_t blocker;
+  msv_exp_req_t r;
+  int unsigned gram_written;
+  clear_written();
+  exp_rsps.delete();
+  mem_config(100, 100, 2, 8);
+  u_mem.aw_ready_pct = 0;
+  fill_xbuf(2, 1'b0, U_WORDS);
+  fill_xbuf(0, 1'b1, GRAM_WORDS);
+  blocker = big_exp(EXPORT_U, 1'b0, 4, 1'b0);
+  r = rand_exp(EXPORT_GRAM, 1'b1, 6);
+  expect_export(blocker);
+  expect_export(r);
+  send_exp(blocker);
+  wait_cycles(50);
+  send_exp(r);
+  wait_cycles(20);
+  send_abort(EXPORT_GRAM, 1'b1);
+  wait_count(RSP_EXP, 1, "unissued abort");
+  if (exp_rsps.size() == 1) begin
+    check(exp_rsps[0].slot == 3'd6 && exp_rsps[0].overrun && exp_rsps[0].stopped,
+          "unissued abort: answered as stopped with overrun");
+  end
+  send_abort(EXPORT_U, 1'b0);
+  u_mem.aw_ready_pct = 100;
+  wait_count(RSP_EXP, 2, "blocked abort");
+  if (exp_rsps.size() == 2) begin
+    check(exp_rsps[1].slot == 3'd4 && exp_rsps[1].overrun && !exp_rsps[1].stopped,
+          "blocked abort: ended on its write responses");
+  end
+  check_written("unissued abort", 0);
+  gram_written = 0;
+  foreach (expect_bytes[a]) begin
+    if (a >= r.addr && a < r.addr + 64'h1000_0000 && u_mem.written.exists(a)) gram_written++;
+  end
+  check(gram_written == 0, $sformatf("unissued abort: %0d Gram bytes written", gram_written));
+  check(xread_bad == 0, $sformatf("unissued abort: %0d export buffer reads after the abort",
+                                  xread_bad));
+  xread_forbidden[0][1] = 0;
+  xread_forbidden[2][0] = 0;
+  mem_config(100, 100, 2, 8);
+endtask
+
 // Reset in mid-traffic, then a request in the first cycle after reset
 task automatic test_reset();
   addr_t a;
@@ -861,6 +921,8 @@ initial begin
   end
   test_overrun(EXPORT_U, 1'b1, STALL_W, 1'b0);
   test_overrun(EXPORT_U, 1'b1, STALL_AW, 1'b1);
+  test_bus_error_rings();
+  test_abort_unissued();
   test_reset();
   check(u_mem.errors == 0, $sformatf("memory model saw %0d protocol errors", u_mem.errors));
   check(chbuf_bad == 0, $sformatf("%0d bad channel buffer writes of %0d", chbuf_bad, chbuf_writes));
