@@ -407,10 +407,10 @@ Latency
 -------
 
 The engine runs the same phases for every job and every level. Every lane
-has its own operators (adders, multipliers, a divider and a square root in
-each of msv_dcsec and msv_dcvec), and a pass over the
-block's positions puts one position a cycle on the block's lane bus, so a
-pass costs B cycles plus the depth of its operator chain. The short last
+has one operator set of its own (msv_dc_lane_ops), which msv_dcsec and
+msv_dcvec share, and a pass over the block's positions puts one position a
+cycle on the block's lane bus, so a pass costs B cycles plus the depth of
+its operator chain. The short last
 block of a level runs the full B cycles of the level with its missing
 positions skipped. At level l (B = 2^l) the phases take
 
@@ -505,6 +505,48 @@ them:
   so it issues B²/4 products a lane. The right row is written one cycle
   after the left one, because the Q RAM has one write port.
 
+* The two units issue in the same cycle only in the close-pole tree and
+  the origin phase. In the tree msv_dcsec uses two adders and one
+  multiplier for the weight sum while msv_dcvec uses two adders, two
+  multipliers, the divider and the square root, and in tree sub-step 0 of
+  the first tree step three multipliers issue together. In the origin phase
+  msv_dcvec forms the cosines and sines with the divider in cycle 0 and two
+  multipliers in cycle 8, and the solver issues neither in those cycles.
+  A lane therefore has six adders (the secular pass needs all six), three
+  multipliers, one divider and one square root, 11 operators where the
+  two units had 18.
+
+  .. list-table:: Operator binding of a lane
+     :header-rows: 1
+
+     * - Operator
+       - msv_dcsec
+       - msv_dcvec
+     * - adders 0 and 1
+       - adders 0 and 1
+       - none
+     * - adders 2 to 5
+       - adders 2 to 5
+       - adders 0 to 3
+     * - multiplier 0
+       - multiplier 0
+       - none
+     * - multiplier 1
+       - multiplier 1
+       - multiplier 0
+     * - multiplier 2
+       - none
+       - multiplier 1
+     * - divider, square root
+       - divider, square root
+       - divider, square root
+
+  The solver owns the shared operators from cycle 1 of the origin phase up
+  to the last cycle of the last iteration, except multiplier 1 in origin
+  cycle 8. The owner is registered a cycle ahead, so the operand select is
+  driven by a flop, and the results go back by the fixed binding. The
+  checker of msv_dc_lane_ops asserts that no unit ever issues to an
+  operator that it does not own in that cycle.
 * There is no reciprocal unit. A lane never needs a reciprocal in a cycle
   in which it divides, so every ``recip(x)`` of the listing is formed as
   ``div(ONE, x)`` on the lane's divider, with the same latency. Both are

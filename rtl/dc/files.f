@@ -1,6 +1,7 @@
 rtl/dc/msv_dc_pkg.sv
 rtl/dc/msv_dc_geom.sv
 rtl/dc/msv_dc_ops.sv
+rtl/dc/msv_dc_lane_ops.sv
 rtl/dc/msv_dc_seq.sv
 rtl/dc/msv_dcvec_select.sv
 rtl/dc/msv_dcvec_ram.sv

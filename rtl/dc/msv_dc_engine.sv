@@ -39,6 +39,11 @@ module msv_dc_engine
   msv_fp32_t                   root_org      [K_MAX];
   logic          [    K_W-1:0] defl_count;
 
+  dc_sec_req_t                 sec_req       [K_MAX];
+  dc_sec_res_t                 sec_res       [K_MAX];
+  dc_vec_req_t                 vec_req       [K_MAX];
+  dc_vec_res_t                 vec_res       [K_MAX];
+
   logic                        out_wr_valid;
   logic                        out_wr_lambda;
   logic          [ KIDX_W-1:0] out_wr_row;
@@ -74,6 +79,8 @@ module msv_dc_engine
   msv_dcvec u_dcvec (
       .clk          (clk),
       .rst_n        (rst_n),
+      .ops_req      (vec_req),
+      .ops_res      (vec_res),
       .ctrl         (ctrl),
       .start        (start),
       .t_diag       (t_diag),
@@ -96,6 +103,8 @@ module msv_dc_engine
   msv_dcsec u_dcsec (
       .clk     (clk),
       .rst_n   (rst_n),
+      .ops_req (sec_req),
+      .ops_res (sec_res),
       .ctrl    (ctrl),
       .pole    (pole),
       .weight_z(weight_z),
@@ -104,6 +113,19 @@ module msv_dc_engine
       .root_tau(root_tau),
       .root_org(root_org)
   );
+
+  // One operator set per lane for both units
+  for (genvar index = 0; index < K_MAX; index++) begin : g_lane
+    msv_dc_lane_ops u_ops (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .ctrl   (ctrl),
+        .sec_req(sec_req[index]),
+        .vec_req(vec_req[index]),
+        .sec_res(sec_res[index]),
+        .vec_res(vec_res[index])
+    );
+  end
 
   msv_dc_outbank u_outbank (
       .clk       (clk),

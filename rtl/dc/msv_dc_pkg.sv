@@ -41,6 +41,40 @@ package msv_dc_pkg;
     msv_fp32_t b;
   } dc_op_t;
 
+  // Operator requests and results of the two units of a lane
+  localparam int unsigned SEC_ADDERS = 6;
+  localparam int unsigned SEC_MULTIPLIERS = 2;
+  localparam int unsigned VEC_ADDERS = 4;
+  localparam int unsigned VEC_MULTIPLIERS = 2;
+
+  typedef struct packed {
+    dc_op_t [SEC_ADDERS-1:0]      add;
+    dc_op_t [SEC_MULTIPLIERS-1:0] mul;
+    dc_op_t                       div;
+    dc_op_t                       sqrt;
+  } dc_sec_req_t;
+
+  typedef struct packed {
+    msv_fp32_t [SEC_ADDERS-1:0]      add;
+    msv_fp32_t [SEC_MULTIPLIERS-1:0] mul;
+    msv_fp32_t                       div;
+    msv_fp32_t                       sqrt;
+  } dc_sec_res_t;
+
+  typedef struct packed {
+    dc_op_t [VEC_ADDERS-1:0]      add;
+    dc_op_t [VEC_MULTIPLIERS-1:0] mul;
+    dc_op_t                       div;
+    dc_op_t                       sqrt;
+  } dc_vec_req_t;
+
+  typedef struct packed {
+    msv_fp32_t [VEC_ADDERS-1:0]      add;
+    msv_fp32_t [VEC_MULTIPLIERS-1:0] mul;
+    msv_fp32_t                       div;
+    msv_fp32_t                       sqrt;
+  } dc_vec_res_t;
+
   // Rotation recorded at the deflated position
   typedef struct packed {
     logic               valid;

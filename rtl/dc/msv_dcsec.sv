@@ -10,15 +10,17 @@ module msv_dcsec
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  dc_ctrl_t  ctrl,
-    input  msv_fp32_t pole    [K_MAX],
-    input  msv_fp32_t weight_z[K_MAX],
-    input  logic      live    [K_MAX],
-    input  msv_fp32_t rho     [K_MAX],
-    output msv_fp32_t root_tau[K_MAX],
-    output msv_fp32_t root_org[K_MAX]
+    input  logic        clk,
+    input  logic        rst_n,
+    output dc_sec_req_t ops_req [K_MAX],
+    input  dc_sec_res_t ops_res [K_MAX],
+    input  dc_ctrl_t    ctrl,
+    input  msv_fp32_t   pole    [K_MAX],
+    input  msv_fp32_t   weight_z[K_MAX],
+    input  logic        live    [K_MAX],
+    input  msv_fp32_t   rho     [K_MAX],
+    output msv_fp32_t   root_tau[K_MAX],
+    output msv_fp32_t   root_org[K_MAX]
 );
 
   msv_fp32_t weight[K_MAX];
@@ -27,6 +29,8 @@ module msv_dcsec
     msv_dcsec_lane u_lane (
         .clk        (clk),
         .rst_n      (rst_n),
+        .ops_req    (ops_req[index]),
+        .ops_res    (ops_res[index]),
         .lane       (KIDX_W'(index)),
         .ctrl       (ctrl),
         .pole       (pole),

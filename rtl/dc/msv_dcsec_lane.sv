@@ -3,22 +3,24 @@ module msv_dcsec_lane
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic      [KIDX_W-1:0] lane,
-    input  dc_ctrl_t               ctrl,
-    input  msv_fp32_t              pole       [K_MAX],
-    input  msv_fp32_t              weight_z   [K_MAX],
-    input  logic                   live       [K_MAX],
-    input  msv_fp32_t              rho        [K_MAX],
-    input  msv_fp32_t              weight     [K_MAX],
-    output msv_fp32_t              lane_weight,
-    output msv_fp32_t              lane_tau,
-    output msv_fp32_t              lane_org
+    input  logic                     clk,
+    input  logic                     rst_n,
+    output dc_sec_req_t              ops_req,
+    input  dc_sec_res_t              ops_res,
+    input  logic        [KIDX_W-1:0] lane,
+    input  dc_ctrl_t                 ctrl,
+    input  msv_fp32_t                pole       [K_MAX],
+    input  msv_fp32_t                weight_z   [K_MAX],
+    input  logic                     live       [K_MAX],
+    input  msv_fp32_t                rho        [K_MAX],
+    input  msv_fp32_t                weight     [K_MAX],
+    output msv_fp32_t                lane_weight,
+    output msv_fp32_t                lane_tau,
+    output msv_fp32_t                lane_org
 );
 
-  localparam int unsigned ADDERS = 6;
-  localparam int unsigned MULTIPLIERS = 2;
+  localparam int unsigned ADDERS = SEC_ADDERS;
+  localparam int unsigned MULTIPLIERS = SEC_MULTIPLIERS;
 
   logic unused_ctrl;
   assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.last};
@@ -324,32 +326,32 @@ module msv_dcsec_lane
     end
   end
 
-  msv_dc_ops #(
-      .ADDERS     (ADDERS),
-      .MULTIPLIERS(MULTIPLIERS)
-  ) u_ops (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .add_op     (add_op),
-      .mul_op     (mul_op),
-      .div_op     (div_op),
-      .sqrt_op    (sqrt_op),
-      .add_result (add_res),
-      .mul_result (mul_res),
-      .div_result (div_res),
-      .sqrt_result(sqrt_res)
-  );
+  // Lane operator set, shared with the other unit
+  for (genvar unit = 0; unit < ADDERS; unit++) begin : g_add
+    assign ops_req.add[unit] = add_op[unit];
+    assign add_res[unit]     = ops_res.add[unit];
+  end
+
+  for (genvar unit = 0; unit < MULTIPLIERS; unit++) begin : g_mul
+    assign ops_req.mul[unit] = mul_op[unit];
+    assign mul_res[unit]     = ops_res.mul[unit];
+  end
+
+  assign ops_req.div      = div_op;
+  assign ops_req.sqrt     = sqrt_op;
+  assign div_res          = ops_res.div;
+  assign sqrt_res         = ops_res.sqrt;
 
   // New tau inside the closed bracket and off the origin pole
-  assign step_defined = !fp32_is_nan(add_res[0]) && !fp32_is_zero(add_res[0]);
-  assign step_bracketed = fp32_le(lo_q, add_res[0]) && fp32_le(add_res[0], hi_q);
-  assign step_inside = step_defined && step_bracketed;
+  assign step_defined     = !fp32_is_nan(add_res[0]) && !fp32_is_zero(add_res[0]);
+  assign step_bracketed   = fp32_le(lo_q, add_res[0]) && fp32_le(add_res[0], hi_q);
+  assign step_inside      = step_defined && step_bracketed;
 
   // A step that lands on or beyond the origin pole shrinks tau toward it
-  assign step_sign_flip = add_res[0][31] != tau_q[31];
-  assign step_crossed = !fp32_is_nan(add_res[0]) && (!step_defined || step_sign_flip);
+  assign step_sign_flip   = add_res[0][31] != tau_q[31];
+  assign step_crossed     = !fp32_is_nan(add_res[0]) && (!step_defined || step_sign_flip);
   assign shrunk_bracketed = fp32_le(lo_q, mul_res[0]) && fp32_le(mul_res[0], hi_q);
-  assign shrunk_inside = !fp32_is_zero(mul_res[0]) && shrunk_bracketed;
+  assign shrunk_inside    = !fp32_is_zero(mul_res[0]) && shrunk_bracketed;
 
   // Datapath registers, committed only on the lane's own schedule
   always_ff @(posedge clk) begin

@@ -12,6 +12,8 @@ module msv_dcvec
 (
     input  logic                       clk,
     input  logic                       rst_n,
+    output dc_vec_req_t                ops_req      [K_MAX],
+    input  dc_vec_res_t                ops_res      [K_MAX],
     input  dc_ctrl_t                   ctrl,
     input  logic                       start,
     input  msv_fp32_t                  t_diag,
@@ -53,6 +55,8 @@ module msv_dcvec
     msv_dcvec_lane u_lane (
         .clk          (clk),
         .rst_n        (rst_n),
+        .ops_req      (ops_req[index]),
+        .ops_res      (ops_res[index]),
         .lane         (KIDX_W'(index)),
         .ctrl         (ctrl),
         .start        (start),

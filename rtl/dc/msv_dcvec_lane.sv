@@ -8,41 +8,43 @@ module msv_dcvec_lane
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic      [KIDX_W-1:0] lane,
-    input  dc_ctrl_t               ctrl,
-    input  logic                   start,
-    input  msv_fp32_t              t_diag,
-    input  msv_fp32_t              t_offdiag,
-    input  msv_fp32_t              root_tau     [K_MAX],
-    input  msv_fp32_t              root_org     [K_MAX],
-    input  msv_fp32_t              lam          [K_MAX],
-    input  msv_fp32_t              offdiag      [K_MAX],
-    input  msv_fp32_t              z_source     [K_MAX],
-    input  logic      [ POS_W-1:0] rank         [K_MAX],
-    input  dc_rot_t                rotation     [K_MAX],
-    input  msv_fp32_t              zh           [K_MAX],
-    input  msv_fp32_t              q_rd_data    [K_MAX],
-    input  msv_fp32_t              pole         [K_MAX],
-    input  msv_fp32_t              weight_z     [K_MAX],
-    input  logic                   live         [K_MAX],
-    output msv_fp32_t              lane_lam,
-    output msv_fp32_t              lane_offdiag,
-    output msv_fp32_t              lane_z_source,
-    output logic      [ POS_W-1:0] lane_rank,
-    output dc_rot_t                lane_rotation,
-    output msv_fp32_t              lane_zh,
-    output msv_fp32_t              lane_q_rd,
-    output msv_fp32_t              lane_pole,
-    output msv_fp32_t              lane_weight_z,
-    output logic                   lane_live,
-    output logic                   lane_dead,
-    output msv_fp32_t              lane_rho
+    input  logic                     clk,
+    input  logic                     rst_n,
+    output dc_vec_req_t              ops_req,
+    input  dc_vec_res_t              ops_res,
+    input  logic        [KIDX_W-1:0] lane,
+    input  dc_ctrl_t                 ctrl,
+    input  logic                     start,
+    input  msv_fp32_t                t_diag,
+    input  msv_fp32_t                t_offdiag,
+    input  msv_fp32_t                root_tau     [K_MAX],
+    input  msv_fp32_t                root_org     [K_MAX],
+    input  msv_fp32_t                lam          [K_MAX],
+    input  msv_fp32_t                offdiag      [K_MAX],
+    input  msv_fp32_t                z_source     [K_MAX],
+    input  logic        [ POS_W-1:0] rank         [K_MAX],
+    input  dc_rot_t                  rotation     [K_MAX],
+    input  msv_fp32_t                zh           [K_MAX],
+    input  msv_fp32_t                q_rd_data    [K_MAX],
+    input  msv_fp32_t                pole         [K_MAX],
+    input  msv_fp32_t                weight_z     [K_MAX],
+    input  logic                     live         [K_MAX],
+    output msv_fp32_t                lane_lam,
+    output msv_fp32_t                lane_offdiag,
+    output msv_fp32_t                lane_z_source,
+    output logic        [ POS_W-1:0] lane_rank,
+    output dc_rot_t                  lane_rotation,
+    output msv_fp32_t                lane_zh,
+    output msv_fp32_t                lane_q_rd,
+    output msv_fp32_t                lane_pole,
+    output msv_fp32_t                lane_weight_z,
+    output logic                     lane_live,
+    output logic                     lane_dead,
+    output msv_fp32_t                lane_rho
 );
 
-  localparam int unsigned ADDERS = 4;
-  localparam int unsigned MULTIPLIERS = 2;
+  localparam int unsigned ADDERS = VEC_ADDERS;
+  localparam int unsigned MULTIPLIERS = VEC_MULTIPLIERS;
   localparam int unsigned MM_TAG_STAGES = 5;
   localparam int unsigned UNDO_STAGES = 6;
 
@@ -392,21 +394,21 @@ module msv_dcvec_lane
     endcase
   end
 
-  msv_dc_ops #(
-      .ADDERS     (ADDERS),
-      .MULTIPLIERS(MULTIPLIERS)
-  ) u_ops (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .add_op     (add_op),
-      .mul_op     (mul_op),
-      .div_op     (div_op),
-      .sqrt_op    (sqrt_op),
-      .add_result (add_res),
-      .mul_result (mul_res),
-      .div_result (div_res),
-      .sqrt_result(sqrt_res)
-  );
+  // Lane operator set, shared with the other unit
+  for (genvar unit = 0; unit < ADDERS; unit++) begin : g_add
+    assign ops_req.add[unit] = add_op[unit];
+    assign add_res[unit]     = ops_res.add[unit];
+  end
+
+  for (genvar unit = 0; unit < MULTIPLIERS; unit++) begin : g_mul
+    assign ops_req.mul[unit] = mul_op[unit];
+    assign mul_res[unit]     = ops_res.mul[unit];
+  end
+
+  assign ops_req.div  = div_op;
+  assign ops_req.sqrt = sqrt_op;
+  assign div_res      = ops_res.div;
+  assign sqrt_res     = ops_res.sqrt;
 
   msv_dcvec_ram u_ram (
       .clk          (clk),
