@@ -113,9 +113,12 @@ module msv_dcvec_ram
     endcase
   end
 
+  // The lane RAMs are below the flop limit but go to register-file macros, because the
+  // 96 of an engine hold 131 kbit at K_MAX 32. The macros read in one cycle like the flops.
   msv_ram_1r1w #(
       .WIDTH(32),
-      .DEPTH(2 * K_MAX)
+      .DEPTH(2 * K_MAX),
+      .FLOP_MAX_BITS(0)
   ) u_q_ram (
       .clk    (clk),
       .wr_en  (q_wr_en),
@@ -187,7 +190,8 @@ module msv_dcvec_ram
 
   msv_ram_1r1w #(
       .WIDTH(32),
-      .DEPTH(K_MAX)
+      .DEPTH(K_MAX),
+      .FLOP_MAX_BITS(0)
   ) u_u_ram_a (
       .clk    (clk),
       .wr_en  (u_wr_en),
@@ -200,7 +204,8 @@ module msv_dcvec_ram
 
   msv_ram_1r1w #(
       .WIDTH(32),
-      .DEPTH(K_MAX)
+      .DEPTH(K_MAX),
+      .FLOP_MAX_BITS(0)
   ) u_u_ram_b (
       .clk    (clk),
       .wr_en  (u_wr_en),
