@@ -412,7 +412,8 @@ There is one testbench binary per shipped build, in
 library (``--lib-create``), and only the testbench is verilated with
 ``--timing``, around the library's wrapper module. Inside the library every
 replicated lane module (``msv_gram_lane``, ``msv_hh_lane``,
-``msv_dcsec_lane``, ``msv_dcvec_lane`` and ``msv_back_lane``) is a
+``msv_dcsec_lane``, ``msv_dcvec_lane``, ``msv_dc_lane_ops`` and
+``msv_back_lane``) is a
 hierarchical block, listed in ``dv/tb/msv_tb_hier.vlt``. Their lane index
 is a port, so the 64 Gram lanes or the 64 secular-solver lanes of the two
 D&C engines are generated and compiled once. Verilator refuses

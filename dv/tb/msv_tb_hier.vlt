@@ -4,4 +4,5 @@ hier_block -module "msv_gram_lane"
 hier_block -module "msv_hh_lane"
 hier_block -module "msv_dcsec_lane"
 hier_block -module "msv_dcvec_lane"
+hier_block -module "msv_dc_lane_ops"
 hier_block -module "msv_back_lane"

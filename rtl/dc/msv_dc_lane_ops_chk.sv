@@ -1,55 +1,77 @@
-// Lane operator set checker: a shared operator is only issued by its owner
+// Lane operator set checker: each unit issues to a shared operator only in its own cycles
 module msv_dc_lane_ops_chk
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
     input logic        clk,
     input logic        rst_n,
-    input logic        sec_owns,
-    input logic        sec_owns_mul,
+    input dc_ctrl_t    ctrl,
     input dc_sec_req_t sec_req,
     input dc_vec_req_t vec_req
 );
 
-  logic [VEC_ADDERS-1:0] add_lost;
-  logic mul_lost;
-  logic div_lost;
-  logic sqrt_lost;
+  logic sec_cycle;
+  logic sec_mul_cycle;
+  logic sec_shared;
+  logic vec_shared;
+  logic sec_mul_shared;
+  logic vec_mul_shared;
 
-  // Requests that the operand select drops this cycle
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.level, ctrl.k, ctrl.last};
+
+  // The solver's cycles: origin and iterations, past their first cycle
+  assign sec_cycle = ((ctrl.phase == PH_ORIGIN) || (ctrl.phase == PH_ITER)) && (ctrl.step != '0);
+  assign sec_mul_cycle = sec_cycle && !((ctrl.phase == PH_ORIGIN) && (ctrl.step == STEP_W'(8)));
+
+  // Requests to the shared adders, divider and square root, and to the shared multiplier
   always_comb begin
+    sec_shared = sec_req.div.valid || sec_req.sqrt.valid;
+    vec_shared = vec_req.div.valid || vec_req.sqrt.valid;
     for (int unit = 0; unit < VEC_ADDERS; unit++) begin
-      add_lost[unit] = sec_owns ? vec_req.add[unit].valid :
-          sec_req.add[SEC_ADDERS-VEC_ADDERS+unit].valid;
+      sec_shared = sec_shared || sec_req.add[SEC_ADDERS-VEC_ADDERS+unit].valid;
+      vec_shared = vec_shared || vec_req.add[unit].valid;
     end
-    mul_lost  = sec_owns_mul ? vec_req.mul[0].valid : sec_req.mul[1].valid;
-    div_lost  = sec_owns ? vec_req.div.valid : sec_req.div.valid;
-    sqrt_lost = sec_owns ? vec_req.sqrt.valid : sec_req.sqrt.valid;
+    sec_mul_shared = sec_req.mul[1].valid;
+    vec_mul_shared = vec_req.mul[0].valid;
   end
 
-  a_add_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) add_lost == '0)
-  else $error("%m: shared adders %b issued by the unit that does not own them", add_lost);
+  a_sec_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_shared |-> sec_cycle)
+  else
+    $error("%m: solver issued to a shared operator in phase %0d step %0d", ctrl.phase, ctrl.step);
 
-  a_mul_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !mul_lost)
-  else $error("%m: shared multiplier issued by the unit that does not own it");
+  a_vec_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_shared |-> !sec_cycle)
+  else
+    $error(
+        "%m: merge datapath issued to a shared operator in phase %0d step %0d",
+        ctrl.phase,
+        ctrl.step
+    );
 
-  a_div_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !div_lost)
-  else $error("%m: divider issued by the unit that does not own it");
+  a_sec_mul_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) sec_mul_shared |-> sec_mul_cycle)
+  else
+    $error(
+        "%m: solver issued to the shared multiplier in phase %0d step %0d", ctrl.phase, ctrl.step
+    );
 
-  a_sqrt_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !sqrt_lost)
-  else $error("%m: square root issued by the unit that does not own it");
+  a_vec_mul_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_mul_shared |-> !sec_mul_cycle)
+  else
+    $error(
+        "%m: merge datapath issued to the shared multiplier in phase %0d step %0d",
+        ctrl.phase,
+        ctrl.step
+    );
 
 endmodule
 
 bind msv_dc_lane_ops msv_dc_lane_ops_chk u_dc_lane_ops_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .sec_owns    (sec_owns_q),
-    .sec_owns_mul(sec_owns_mul_q),
-    .sec_req     (sec_req),
-    .vec_req     (vec_req)
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .ctrl   (ctrl),
+    .sec_req(sec_req),
+    .vec_req(vec_req)
 );
