@@ -541,9 +541,9 @@ them:
        - divider, square root
        - divider, square root
 
-  The solver owns the shared operators from cycle 1 of the origin phase up
-  to the last cycle of the last iteration, except multiplier 1 in origin
-  cycle 8. The owner is registered a cycle ahead, so the operand select is
+  The solver owns the shared operators in the origin phase and in every
+  iteration except in their cycle 0, and it leaves multiplier 1 to
+  msv_dcvec in origin cycle 8. The owner is registered a cycle ahead, so the operand select is
   driven by a flop, and the results go back by the fixed binding. The
   checker of msv_dc_lane_ops asserts that no unit ever issues to an
   operator that it does not own in that cycle.

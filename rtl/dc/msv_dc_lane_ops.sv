@@ -3,10 +3,10 @@
 // The two units of a lane only issue together in the close-pole tree and the
 // origin phase, and there they use different operators, so one set of six
 // adders, three multipliers, a divider and a square root serves both. The
-// solver owns the shared operators from the second cycle of the origin phase
-// to the last cycle of the last iteration, except for the one multiply that
-// forms the rotation cosines in origin cycle 8. Results go back by a fixed
-// binding, so only the operands are selected.
+// solver owns the shared operators in the origin phase and in every iteration
+// but their cycle 0, except for the multiplier that forms the rotation cosines
+// in origin cycle 8. Results go back by a fixed binding, so only the operands
+// are selected.
 module msv_dc_lane_ops
   import msv_pkg::*;
   import msv_dc_pkg::*;
