@@ -168,11 +168,11 @@ values that d and z have at that moment:
        z_i' = +0,  z_j' = tau,  live_i' = false
        record rotation (t, i, j, z_i, z_j, tau)
 
-The test is |tg·c·s| ≤ tol with c = z_j/tau and s = z_i/tau, multiplied
+The test is ``abs(tg·c·s) ≤ tol`` with c = z_j/tau and s = z_i/tau, multiplied
 through by zz so that no square root or reciprocal sits on the tree. The
 new poles are d_i·c² + d_j·s² and d_i·s² + d_j·c², written as a shift of
 the old ones by tg·s². zz is never zero for a live pair, because a live
-weight has |z| above 2^-20 of zmax and zmax is at least 1/sqrt(L). The
+weight has ``abs(z)`` above 2^-20 of zmax and zmax is at least 1/sqrt(L). The
 cosine and sine of every recorded rotation are formed once, after the
 tree, from the values recorded with it:
 
