@@ -9,6 +9,10 @@ CMD_TB := dv/cmd/tb_cmd.sv
 CMD_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
   -CFLAGS "-O0" --build-jobs 2 +incdir+dv/cmd --top-module tb_cmd
 
+# More seeds of the random stream alone, some of them with jobs that miss the lead behind the
+# eight job slots (a few seconds each)
+CMD_STREAM_SEEDS := 4 6 9 19 23 42
+
 .PHONY: cmd-test cmd-lint cmd-formal cmd-header
 
 cmd-test: cmd-header
@@ -17,6 +21,12 @@ cmd-test: cmd-header
 	  || (tail -30 $(CMD_BUILD)/build.log; exit 1)
 	$(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+7 +verilator+quiet > $(CMD_BUILD)/tb.log; status=$$?; grep -E "^(tb_cmd|FAIL|  |[0-9]+ passed, [0-9]+ failed|.*Assertion failed)" $(CMD_BUILD)/tb.log; exit $$status
 	@python3 dv/cmd/check_result.py $(CMD_BUILD)/tb.log
+	@for seed in $(CMD_STREAM_SEEDS); do \
+	  $(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+$$seed +verilator+quiet "+TEST=random stream" \
+	    > $(CMD_BUILD)/stream_$$seed.log; \
+	  echo "random stream, seed $$seed: $$(python3 dv/cmd/check_result.py $(CMD_BUILD)/stream_$$seed.log)"; \
+	  python3 dv/cmd/check_result.py $(CMD_BUILD)/stream_$$seed.log > /dev/null || exit 1; \
+	done
 
 cmd-lint:
 	verilator --lint-only -Wall --top-module msv_cmd $(CMD_RTL) dv/cmd/cmd_lint.vlt

@@ -295,6 +295,55 @@
     end
   endtask
 
+  // A fourth job, on D&C engine 1 and export bank 1, whose earliest release one constraint
+  // alone sets after three jobs placed in order. Shapes are drawn until the reference model
+  // finds one, so the case does not depend on hand-picked latencies.
+  task automatic draw_odd_case(input int kind, input int unsigned tag, output bit found,
+                               output job_desc_t d[$]);
+    for (int attempt = 0; attempt < 4000; attempt++) begin
+      longint unsigned release_time;
+      d.delete();
+      for (int i = 0; i < 4; i++) begin
+        int unsigned k;
+        int unsigned m;
+        k = $urandom_range(1, 8);
+        m = $urandom_range(k, 128);
+        d.push_back(shaped_job(tag + i, m, k, $urandom_range(1, k), $urandom_range(1, 31),
+                               4'($urandom_range(0, 15))));
+      end
+      ref_reset();
+      release_time = 3000;
+      for (int i = 0; i < 3; i++) begin
+        release_time = ref_earliest(d[i], release_time);
+        void'(ref_admit(d[i], release_time, 1));
+      end
+      if (ref_binding(d[3]) == kind && ref_need(d[3], kind) - 1 > longint'(release_time)) begin
+        ref_reset();
+        found = 1'b1;
+        return;
+      end
+    end
+    ref_reset();
+    found = 1'b0;
+  endtask
+
+  // Engine 1 and the export banks 1, one cycle early, exact and late
+  task automatic test_odd_boundaries();
+    int kinds[4] = '{NEED_ENGINE, NEED_GRAM_BANK, NEED_SV_BANK, NEED_U_BANK};
+    foreach (kinds[n]) begin
+      job_desc_t d[$];
+      job_desc_t drawn[$];
+      bit found;
+      draw_odd_case(kinds[n], 600 + 4 * n, found, drawn);
+      check(found, $sformatf("odd %s: a case drawn", need_name[kinds[n]]));
+      if (!found) continue;
+      for (int delta = -1; delta <= 1; delta++) begin
+        d = drawn;
+        boundary_own($sformatf("own %s 1 %0d", need_name[kinds[n]], delta), d, kinds[n], delta);
+      end
+    end
+  endtask
+
   // Every constraint of the check of a higher-priority head, one cycle early, exact and late
   task automatic test_whatif_boundaries();
     job_desc_t none[$];

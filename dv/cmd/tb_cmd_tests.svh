@@ -674,18 +674,46 @@
     wr(R_ADMIT_WINDOW, 8192);
   endtask
 
-  // Random single-ring stream against the reference admission model
+  // Bounds of the slot model of the random stream, in cycles. A descriptor read returns
+  // desc_latency cycles after it is accepted, and the ready of every behavioral port is low
+  // one cycle in four, so a few tens of cycles cover the waits with a wide margin.
+  localparam longint unsigned FETCH_TO_CHECK_MIN = 21;
+  localparam longint unsigned FETCH_TO_CHECK_MAX = 21 + 60;
+  localparam longint unsigned RECORD_MIN = 12;
+  localparam longint unsigned RECORD_MAX = 60;
+  localparam longint unsigned EXPORT_MAX = 150;
+  localparam longint unsigned POST_POLL = 50;
+
+  // Random single-ring stream against the reference admission model. The model counts the
+  // eight job slots too: a descriptor is fetched only once the job eight places earlier has
+  // its record response, and its check must leave PREFETCH_ALLOW + 32 cycles of lead. The
+  // check cycle is known only within bounds, so a release that would fall between them is
+  // moved past the upper bound, and a job checked too late for any cycle in the bounds must
+  // be rejected.
   task automatic test_random_stream(input int jobs);
     job_desc_t d[$];
     bit expect_ok[$];
     msv_record_t rec;
     longint unsigned r;
+    longint unsigned start;
+    longint unsigned check_lo[$];
+    longint unsigned check_hi[$];
+    longint unsigned record_lo[$];
+    longint unsigned record_hi[$];
+    longint unsigned seen_hi[$];
+    int lead_rejects;
     wr(R_ADMIT_WINDOW, 32'hFFFF_FFFF);
     ring_setup(0);
-    r = timebase + 4000;
+    start = timebase;
+    r = start + 4000;
+    lead_rejects = 0;
     for (int i = 0; i < jobs; i++) begin
       job_desc_t j;
       int unsigned k;
+      longint unsigned fetch_lo;
+      longint unsigned fetch_hi;
+      longint unsigned lead;
+      bit ok;
       k = $urandom_range(1, 16);
       j = default_job(200 + i, r);
       j.k = k;
@@ -694,10 +722,56 @@
       j.iters = $urandom_range(1, 6);
       j.out_mask = 4'($urandom_range(0, 15));
       j.u_int16 = $urandom_range(0, 1);
-      expect_ok.push_back(ref_admit(j, r, 1));
+
+      // Fetch after the post, the take of the previous head and a free job slot
+      fetch_lo = start;
+      fetch_hi = start + 20 * longint'(i + 1);
+      if (i > 10) begin
+        if (record_lo[i-11] > fetch_lo) fetch_lo = record_lo[i-11];
+        if (seen_hi[i-11] + POST_POLL + 20 > fetch_hi) fetch_hi = seen_hi[i-11] + POST_POLL + 20;
+      end
+      if (i > 0) begin
+        if (check_lo[i-1] > fetch_lo) fetch_lo = check_lo[i-1];
+        if (check_hi[i-1] + 3 > fetch_hi) fetch_hi = check_hi[i-1] + 3;
+      end
+      if (i >= JOB_SLOTS) begin
+        if (record_lo[i-JOB_SLOTS] > fetch_lo) fetch_lo = record_lo[i-JOB_SLOTS];
+        if (record_hi[i-JOB_SLOTS] + 3 > fetch_hi) fetch_hi = record_hi[i-JOB_SLOTS] + 3;
+      end
+      check_lo.push_back(fetch_lo + FETCH_TO_CHECK_MIN);
+      check_hi.push_back(fetch_hi + FETCH_TO_CHECK_MAX);
+
+      // Lead of the interface specification, Admission
+      lead = longint'(ref_prefetch_allow) + 32;
+      if (r < check_lo[i] + lead) begin
+        ok = 0;
+        lead_rejects++;
+      end else begin
+        if (r < check_hi[i] + lead) r = check_hi[i] + lead;
+        j.release_time = r;
+        ok = ref_admit(j, r, 1);
+      end
+      expect_ok.push_back(ok);
       d.push_back(j);
+
+      // Record response, in order after the previous one, which frees the job slot
+      if (ok) begin
+        longint unsigned finish;
+        finish = r + total_lat(j);
+        record_lo.push_back(finish + RECORD_MIN);
+        record_hi.push_back(finish + EXPORT_MAX + RECORD_MAX);
+      end else begin
+        record_lo.push_back(check_lo[i] + RECORD_MIN);
+        record_hi.push_back(check_hi[i] + 3 + RECORD_MAX);
+      end
+      if (i > 0 && record_lo[i-1] + RECORD_MIN > record_lo[i]) record_lo[i] = record_lo[i-1] + RECORD_MIN;
+      if (i > 0 && record_hi[i-1] + RECORD_MAX > record_hi[i]) record_hi[i] = record_hi[i-1] + RECORD_MAX;
+      seen_hi.push_back(record_hi[i] + 10);
+      if (i > 0 && seen_hi[i-1] + 10 > seen_hi[i]) seen_hi[i] = seen_hi[i-1] + 10;
       r = r + longint'($urandom_range(200, 1500));
     end
+    $display("  random stream: %0d of %0d jobs expected to miss the lead behind the job slots",
+             lead_rejects, jobs);
     fork
       begin
         foreach (d[i]) begin
@@ -1197,6 +1271,7 @@
       test_calc_sweep();
     end
     if (chosen("own boundaries")) test_own_boundaries();
+    if (chosen("odd boundaries")) test_odd_boundaries();
     if (chosen("what-if boundaries")) test_whatif_boundaries();
     if (chosen("lead boundary")) test_lead_boundary();
     if (chosen("window boundary")) test_window_boundary();
