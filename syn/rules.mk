@@ -18,6 +18,25 @@ SYN_UNITS ?= msv_regs msv_xbuf msv_reflstore msv_dma msv_cmd msv_chbuf msv_gram 
 SYN_PARAMS_msv_xbuf = WORDS 4096 WR_WORDS 4
 SYN_PARAMS ?= $(SYN_PARAMS_$(UNIT))
 
+# Blocks kept out of a unit's run. Each is synthesized once on its own, and the unit's run
+# times its own logic with the block pins cut to ports that carry the usual port budget.
+SYN_FP_OPS = msv_fp_add msv_fp_mul msv_fp_cmac msv_fp_div msv_fp_recip msv_fp_sqrt \
+             msv_fp_i2f msv_fp_f2i16
+SYN_KEEP_msv_hh = msv_hh_lane msv_hh_store msv_hh_scalar $(SYN_FP_OPS)
+SYN_KEEP_msv_back = msv_back_lane msv_back_sort msv_back_store $(SYN_FP_OPS)
+SYN_KEEP_msv_gram = msv_gram_lane $(SYN_FP_OPS)
+SYN_KEEP_msv_ubuild = $(SYN_FP_OPS)
+SYN_KEEP_msv_dc_engine = msv_dcsec_lane msv_dcvec_lane
+KEEP ?= 0
+SYN_KEEP ?= $(if $(filter 1,$(KEEP)),$(SYN_KEEP_$(UNIT)))
+
+# Paths reported on their own besides the worst one, as from:, to: or through: a port or pin
+SYN_PATHS_msv_hh = to:hh_dc_wr_data*
+SYN_PATHS_msv_dcsec_lane = from:pole* from:weight* from:live*
+SYN_PATHS_msv_dcvec_lane = from:pole* from:weight_z* from:root_tau* from:root_org* from:zh* \
+                           from:q_rd_data*
+SYN_PATHS ?= $(SYN_PATHS_$(UNIT))
+
 # Sources: the packages, then the lists of the build in order, one level of -f expanded
 SYN_FILE_LISTS ?= rtl/msv_files.f
 SYN_FILES = $(shell { echo rtl/msv_pkg.sv rtl/msv_sched_pkg.sv; cat $(SYN_FILE_LISTS); } | \
@@ -33,6 +52,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            VERILOG_DEFINES="$(SYN_DEFINES)" ABC_AREA=$(ABC_AREA) SYNTH_HIERARCHICAL=$(SYN_HIER) \
            VERILOG_TOP_PARAMS="$(SYN_PARAMS)" WORK_HOME=$(CURDIR)/$(SYN_UNIT_DIR)
 SYN_STA_STEM = $(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan)
+SYN_NETLIST_DIR = $(SYN_UNIT_DIR)/results/asap7/$(UNIT)/base
 
 .PHONY: synth synth-ops synth-units synth-top
 
@@ -42,10 +62,20 @@ SYN_LOCK ?=
 synth:
 	@test -n "$(UNIT)" || { echo "synth: set UNIT=<module>"; exit 1; }
 	@mkdir -p $(SYN_UNIT_DIR)
+ifeq ($(strip $(SYN_KEEP)),)
 	$(SYN_FLOW) synth $(if $(filter synth,$(SYN_STAGE)),,floorplan)
 	$(SYN_LOCK) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
-	  MSV_STA_STEM=$(SYN_STA_STEM) > $(SYN_UNIT_DIR)/sta.log 2>&1
-	@python3 syn/slack.py $(UNIT) $(BUILD) $(SYN_STAGE) $(SYN_UNIT_DIR) $(SYN_RESULTS)
+	  MSV_STA_STEM=$(SYN_STA_STEM) MSV_STA_PATHS="$(SYN_PATHS)" > $(SYN_UNIT_DIR)/sta.log 2>&1
+else
+	$(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_KEEP)" $(CURDIR)/$(SYN_NETLIST_DIR)/1_2_yosys.v
+	env CUT_DIR=$(SYN_NETLIST_DIR) CUT_TOP=$(UNIT) CUT_KEEP="$(SYN_KEEP)" \
+	  yosys -c syn/cut.tcl > $(SYN_UNIT_DIR)/cut.log 2>&1
+	cp syn/constraint.sdc $(SYN_NETLIST_DIR)/1_2_cut.sdc
+	$(SYN_LOCK) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
+	  MSV_STA_STEM=1_2_cut MSV_STA_PATHS="$(SYN_PATHS)" > $(SYN_UNIT_DIR)/sta.log 2>&1
+endif
+	@python3 syn/slack.py $(UNIT) $(BUILD) $(if $(SYN_KEEP),kept,$(SYN_STAGE)) $(SYN_UNIT_DIR) \
+	  $(SYN_RESULTS) $(SYN_KEEP)
 
 # Every operator, keeping going past a miss, then the table
 synth-ops:

@@ -5,6 +5,7 @@ import re
 import sys
 
 unit, build, stage, unit_dir, results_path = sys.argv[1:6]
+kept = sys.argv[6:]
 
 
 def fail(message):
@@ -12,19 +13,34 @@ def fail(message):
     sys.exit(1)
 
 
-# Worst slack per corner and check from the sta.tcl log
+# Worst slack per corner and check from the sta.tcl log, then that of each named path
 slack = {}
-corner = check = None
+paths = {}
+unmatched = []
+corner = check = path = None
 with open(f"{unit_dir}/sta.log") as handle:
     for line in handle:
-        header = re.match(r"corner (\w+) (setup|hold)$", line.strip())
+        line = line.strip()
+        header = re.match(r"corner (\w+) (setup|hold)$", line)
+        named = re.match(r"path (\S+) (\w+) setup$", line)
         if header:
             corner, check = header.groups()
+            path = None
             continue
-        value = re.match(r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", line.strip())
+        if named:
+            path, corner = named.groups()
+            paths[(path, corner)] = None
+            continue
+        if re.match(r"path (\S+) unmatched$", line):
+            unmatched.append(line.split()[1])
+            continue
+        value = re.match(r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", line)
         if value and corner:
-            slack[(corner, check)] = float(value.group(1))
-            corner = check = None
+            if path:
+                paths[(path, corner)] = float(value.group(1))
+            else:
+                slack[(corner, check)] = float(value.group(1))
+            corner = check = path = None
 
 wanted = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
 missing = [key for key in wanted if key not in slack]
@@ -46,12 +62,30 @@ if not cells or not area:
 macros = sum(int(count) for count in
              re.findall(r"^\s*(\d+)\s+(?:[\d.E+-]+\s+)?fake\w+$", stat, re.M))
 
+# Instances of each kept block, which the cell count includes and the area does not
+kept_count = {}
+for block in kept:
+    found = re.findall(rf"^\s*(\d+)\s+(?:[\d.E+-]+\s+)?\S*{block}\S*$", stat, re.M)
+    kept_count[block] = sum(int(count) for count in found)
+
 line = (f"{unit} build={build} stage={stage} cells={cells.group(1)} "
         f"area={float(area.group(1)):.0f} macros={macros} "
         + " ".join(f"{c}_{k}={slack[(c, k)]:.1f}" for c, k in wanted))
+if kept:
+    line += " kept=" + ",".join(f"{block}:{count}" for block, count in kept_count.items()
+                                if count)
+for (path, corner), value in paths.items():
+    line += f" {path}_{corner}_setup=" + ("none" if value is None else f"{value:.1f}")
 print(line)
 with open(results_path, "a") as handle:
     handle.write(line + "\n")
+
+if unmatched:
+    fail(f"named paths matched no port or pin: {unmatched}")
+missing = [path for (path, _), value in paths.items() if value is None and
+           not path.startswith("kept_")]
+if missing:
+    fail(f"no slack found for the named paths {missing}")
 
 # Hold is repaired after clock tree synthesis, so only setup fails here
 if min(slack[("WC", "setup")], slack[("BC", "setup")]) < 0:

@@ -1,10 +1,17 @@
 # Worst setup and hold path per corner, on the netlist named by MSV_STA_STEM
 source $::env(SCRIPTS_DIR)/load.tcl
 set stem $::env(MSV_STA_STEM)
-load_design $stem.odb $stem.sdc
+if {[file exists $::env(RESULTS_DIR)/$stem.odb]} {
+  load_design $stem.odb $stem.sdc
+} else {
+  load_design $stem.v $stem.sdc
+}
 
 # Reset nets are unbuffered before placement, so we time data pins only
 set_false_path -from [get_ports rst_n]
+
+# A kept block's clock pin becomes an output port of the cut netlist and carries no data
+set_false_path -to [get_ports -quiet {*.clk}]
 
 # High-fanout nets leave synthesis unbuffered. We buffer them as the flow does after global
 # placement, so the report shows logic paths instead of single gates driving hundreds of pins.
@@ -16,4 +23,35 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay max -scenes $corner -format full -digits 1
   puts "corner $corner hold"
   report_checks -path_delay min -scenes $corner -format full -digits 1
+}
+
+# Paths leaving and entering the kept blocks, whose ports carry a dot in the cut netlist
+set named {}
+foreach {kind direction} {from input to output} {
+  set ports [get_ports -quiet -filter "direction == $direction" {*.*}]
+  if {[llength $ports] > 0} {
+    lappend named [list "kept_$kind" $kind $ports]
+  }
+}
+
+# Named paths, such as one select of lane outputs. A pattern that matches nothing is reported
+# as such, so the results script fails the run.
+foreach item [env_var_or_empty MSV_STA_PATHS] {
+  lassign [split $item :] kind pattern
+  set objects [get_ports -quiet $pattern]
+  if {[llength $objects] == 0} {
+    set objects [get_pins -quiet $pattern]
+  }
+  if {[llength $objects] == 0} {
+    puts "path $item unmatched"
+    continue
+  }
+  lappend named [list $item $kind $objects]
+}
+foreach path $named {
+  lassign $path name kind objects
+  foreach corner $::env(CORNERS) {
+    puts "path $name $corner setup"
+    report_checks -path_delay max -scenes $corner -$kind $objects -format full -digits 1
+  }
 }
