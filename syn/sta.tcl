@@ -25,17 +25,9 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $corner -format full -digits 1
 }
 
-# Paths leaving and entering the kept blocks, whose ports carry a dot in the cut netlist
-set named {}
-foreach {kind direction} {from input to output} {
-  set ports [get_ports -quiet -filter "direction == $direction" {*.*}]
-  if {[llength $ports] > 0} {
-    lappend named [list "kept_$kind" $kind $ports]
-  }
-}
-
 # Named paths, such as one select of lane outputs. A pattern that matches nothing is reported
 # as such, so the results script fails the run.
+set named {}
 foreach item [env_var_or_empty MSV_STA_PATHS] {
   lassign [split $item :] kind pattern
   set objects [get_ports -quiet $pattern]
@@ -48,6 +40,16 @@ foreach item [env_var_or_empty MSV_STA_PATHS] {
   }
   lappend named [list $item $kind $objects]
 }
+
+# Then the paths leaving and entering the kept blocks, whose ports carry a dot in the cut
+# netlist. These reports are slow on a unit with thousands of block pins.
+foreach {kind direction} {from input to output} {
+  set ports [get_ports -quiet -filter "direction == $direction" {*.*}]
+  if {[llength $ports] > 0} {
+    lappend named [list "kept_$kind" $kind $ports]
+  }
+}
+
 foreach path $named {
   lassign $path name kind objects
   foreach corner $::env(CORNERS) {

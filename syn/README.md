@@ -13,6 +13,7 @@ committed.
 |---|---|
 | `make synth UNIT=<module> [BUILD=<build>]` | Yosys, then the floorplan step, then `sta.tcl` on the floorplanned netlist |
 | `make synth UNIT=<module> SYN_STAGE=synth` | Yosys, then `sta.tcl` on the synthesized netlist |
+| `make synth UNIT=<module> KEEP=1` | Yosys with the unit's kept blocks as black boxes, `cut.tcl`, then `sta.tcl` on the cut netlist |
 | `make synth-ops` | every FP operator, floorplan level, with the speed ABC script |
 | `make synth-units` | every unit of the default build (`SYN_UNITS`), synthesized netlist, area ABC script |
 | `make synth-top [BUILD=k8]` | the whole design flattened, synthesized netlist, area ABC script |
@@ -161,30 +162,89 @@ evaluates the five latency functions in one cycle (`u_admit.u_calc.desc_s1` to
 `lat_s2`). It meets 3 ns with 663 ps to spare at the slow corner on the
 synthesized netlist.
 
+### Units with kept blocks
+
+A unit whose lanes are too large to flatten is synthesized with `make synth
+UNIT=<unit> KEEP=1 ABC_AREA=1`. The blocks listed in `SYN_KEEP_<unit>` in
+`rules.mk` (the unit's lane, its stores and scalar chain, and every FP
+operator) are black boxes in Yosys, which maps only the rest of the unit.
+`cut.tcl` then turns each kept instance into ports of the unit (Yosys
+`expose -evert`), and `sta.tcl` times that netlist with the usual 300 ps on
+every port. The unit's area is the rest plus each kept block's own figure
+times its count.
+
+A path from a register inside a kept block is timed as if that register's
+output arrived 300 ps after the clock, which is later than any clock-to-output
+delay, so those figures are pessimistic. A path from the rest into a kept
+block is timed in two halves, each allowing 300 ps for the other. Such a path
+meets 3 ns if the slack of the rest's half plus the worst slack of the block
+is at least 2,400 ps. `sta.tcl` reports the worst path into and out of the
+kept blocks (`kept_to`, `kept_from`) for that check.
+
+Figures for commit d3792cb. The lane, store, scalar chain and operator
+figures come from the tables above, because those modules are unchanged
+since the commit they were measured on.
+
+| Unit | Kept blocks | Rest cells | Rest area | Unit area | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|
+| msv_hh | 32 × msv_hh_lane, msv_hh_store, msv_hh_scalar, 62 × msv_fp_add | 27,477 | 3,310 | 304,692 | 1921.2 | 12.6 | 2221.6 | 22.1 |
+| msv_gram | 64 × msv_gram_lane, 2 × msv_fp_i2f | 63,819 | 7,941 | 139,385 | 2046.1 | 11.1 | 2382.0 | 20.0 |
+| msv_back | 32 × msv_back_lane, msv_back_sort, msv_back_store, 62 × msv_fp_add, 67 × msv_fp_mul, msv_fp_recip, msv_fp_sqrt | 33,720 | 3,978 | 297,325 | not run | not run | not run | not run |
+
+Slack is that of the rest, in ps. The unit areas add the operators at their
+`make synth-ops` areas (speed script), because the operators were not run
+again with the area script. The msv_hh and msv_gram runs reached their
+20-minute and 5-minute limits in the extra path reports, after the four
+corner reports, so `slack.py` wrote no results line and the slack figures
+are read from `sta.log`. `sta.tcl` now reports the named paths before the
+slow `kept_from` and `kept_to` reports. The msv_back run was stopped at its
+5-minute limit in the timing step before any report, so only its area is
+known.
+
+The rest of msv_hh is the reflector blocks, the selects of the lane outputs
+and the lane tree without its adders, about 1 % of the unit, and its 32
+lanes are 256,000 µm². Counted the same way msv_hh has about 2.6 million
+cells and msv_gram about 1.3 million. The rest of msv_gram is mostly its row
+and column registers, and its worst path runs from the job input port into
+them.
+
+The worst path of the msv_hh rest runs from the step counter to the reflector
+store address (`step_q` to `hh_refl_wr_addr`). The select of the lane
+outputs onto `hh_dc_wr_data` lies wholly in the rest, from the lanes'
+registered operator outputs to the port, so it meets 3 ns with at least
+1,921 ps at the slow corner and 2,222 ps at the fast one. Its own report
+and the `kept_from` and `kept_to` reports were cut off when the run reached
+its 20-minute limit during the first of them. The worst slack of the rest
+bounds every path into or out of a kept block: 1,921 ps plus the worst
+block, the scalar chain at 826 ps, is 2,747 ps, above the 2,400 ps needed.
+The same bound holds for msv_gram (2,046 ps plus 1,817 ps for the Gram
+lane). A path that passes through the rest from one kept block into
+another is not covered by this bound. The msv_gram run reached its time
+limit in the `kept_to` report, after the `kept_from` one (2,379 ps at the
+slow corner).
+
 ### Not synthesized
 
-msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
-whole, and neither has the flattened design at any build (`make synth-top`).
-The flattened run of msv_gram (about 1.2 million cells) ended after 98
-minutes when ABC was killed (status 9) at a peak of 13.3 GB, so it belongs
-under a memory lock and needs a machine of its own.
-Each of these units has a lane per layer with its own FP operators. One
-Householder lane alone is 72,015 cells and took 1.3 GB and 13 minutes in
-Yosys on a shared machine, so we estimate msv_hh at about 2.3 million cells,
-and the two D&C engines hold 1,344 FP operators between them. We estimate a
-flattened run of such a unit at well over 5 GB and more than an hour, which
-did not fit the shared machine in the time available. Kept hierarchy does not help, because the
-slang front end makes every lane instance its own module and ABC then reads
-the Liberty files once per lane.
+msv_dc_engine has not been synthesized on this commit at any build. The
+default build was stopped after 21 minutes with Yosys at 5.2 GB and still
+in the coarse passes (FSM extraction), ahead of techmap and ABC, so we do
+not expect it to finish within 40 minutes. The K_MAX 8 build
+(`make synth UNIT=msv_dc_engine BUILD=k8 SYN_STAGE=synth ABC_AREA=1`) was
+stopped after 16 minutes at 1.4 GB in the SAT-based resource sharing pass
+of Yosys. The engine with the shared lane operators has not been run.
+By the RTL each D&C lane has 18 FP operators (10 in msv_dcsec, 8 in
+msv_dcvec), and 11 with the operators shared between the two.
 
-The paths of those units are therefore timed only where a part was
-synthesized alone: the Gram lane, the Householder lane and scalar chain, the
-Householder store, the reflector store, the back lane, the back lane store and the sort
-network above, and the FP operators. Two paths seen by reading
-remain unmeasured. msv_hh drives `hh_dc_wr_data` through a 32:1 select of
-its lanes' outputs, which is a registered operator output, five levels of
-2:1 selection and the port, so we expect it to fit with room, and the D&C
-lanes have one-cycle 32-way selects. Neither has been changed.
+msv_ubuild has not been synthesized whole or with kept blocks, the timing
+of msv_back with kept blocks has not been run to the end, and the flattened
+design has not been synthesized at any build (`make synth-top`). The flattened run of msv_gram (about 1.2 million cells)
+ended after 98 minutes when ABC was killed (status 9) at a peak of 13.3 GB,
+which is why it is listed with kept blocks above.
+
+The D&C lanes have one-cycle 32-way selects of their neighbours' registers
+into an operator, seen by reading and still unmeasured, because neither
+the engine nor its lanes have been synthesized at K_MAX 32. They have not
+been changed.
 
 ## Layout
 
