@@ -95,10 +95,12 @@ the unit was synthesized:
 | msv_xbuf (U export) | 2 banks × 4 lanes of 1,024 × 64 | 64 × `fakeregfile_128x64` |
 | msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 64 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` (from the wrapper rules, not synthesized) |
 | msv_dc_engine (msv_dc_outbank) | 66 × 1,024 | 16 × `fakeregfile_128x64` (from the wrapper rules, not synthesized) |
+| msv_dc_engine (msv_dcvec lane RAMs) | per lane: Q of 64 × 32, two U copies of 32 × 32 | 32 × `fakeregfile_64x64`, 64 × `fakeregfile_32x46` per engine (from the wrapper rules, not synthesized) |
 
-The lane RAMs of msv_dcvec (three arrays of 1,024 to 2,048 bits per lane, 131
-kbit per engine) are still flops, and so are the four group buffers of
-msv_ubuild (2,048 bits each).
+The msv_dcvec lane RAMs are below the wrapper's flop limit, so they pass
+`FLOP_MAX_BITS(0)` as the lane banks of msv_hh_store and msv_back_store do,
+because together they hold 131 kbit per engine. The four group buffers of
+msv_ubuild (2,048 bits each) are still flops.
 
 ## FP32 operators
 
