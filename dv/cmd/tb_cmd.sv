@@ -301,6 +301,10 @@ module tb_cmd;
     end
   end
 
+  // Timebase of every descriptor response as msv_cmd sees it
+  longint unsigned desc_rsp_tb[$];
+  always @(posedge clk) if (dma_cmd_desc_rsp_valid) desc_rsp_tb.push_back(timebase);
+
   // Channel prefetch
   typedef struct {
     longint unsigned due;

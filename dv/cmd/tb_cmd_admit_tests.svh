@@ -514,6 +514,139 @@
     expect_not_run(rec, head, 0, OUTCOME_RELEASE_CONFLICT, "what-if lead: head");
   endtask
 
+  // Selection order around the window entry of a higher-priority head. Ring 0 holds a head with
+  // an absolute release that enters the admission window ORDER_SETUP cycles after the rings are
+  // set up, and ring 1 a head with a release ORDER_GAP cycles earlier that turns up around then.
+  localparam longint unsigned ORDER_WINDOW = 3000;
+  localparam longint unsigned ORDER_SETUP = 200;
+  localparam longint unsigned ORDER_GAP = 1000;
+
+  // Two records in admission order. The second outcome comes from the reference model after the
+  // first job. A lower-priority first job must leave room for the higher head, or the higher
+  // head would make it a conflict.
+  task automatic expect_admission_order(input string name, input job_desc_t first,
+                                        input int first_ring, input longint unsigned first_release,
+                                        input job_desc_t second, input int second_ring,
+                                        input longint unsigned second_release);
+    msv_record_t rec;
+    bit second_ok;
+    check(ref_admit(first, first_release, 1), {name, ": first job fits"});
+    second_ok = ref_admit(second, second_release, 0);
+    if (first_ring > second_ring) begin
+      check(second_ok, {name, ": higher head fits after the candidate"});
+    end
+    take_record(rec, 30000);
+    expect_ran(rec, first, first_ring, first_release, {name, ": first record"});
+    take_record(rec, 30000);
+    if (second_ok) begin
+      expect_ran(rec, second, second_ring, second_release, {name, ": second record"});
+    end else begin
+      expect_not_run(rec, second, second_ring, OUTCOME_RELEASE_CONFLICT, {
+                     name, ": second rejected"});
+      check(rec.release_time == second_release, {name, ": second release in the record"});
+    end
+  endtask
+
+  // The ring 1 read returns from two cycles before to two cycles after the window entry of the
+  // ring 0 head. The ring refills until then, so selection waits for the new head and it is the
+  // candidate at every landing cycle.
+  task automatic test_landing_order();
+    for (int offset = -2; offset <= 2; offset++) begin
+      job_desc_t high;
+      job_desc_t low;
+      longint unsigned entry;
+      longint unsigned landing;
+      string name;
+      name = $sformatf("landing order %0d", offset);
+      run_one(name);
+      wr(R_ADMIT_WINDOW, 32'(ORDER_WINDOW));
+      ring_setup(0);
+      ring_setup(1);
+      entry = timebase + ORDER_SETUP;
+      landing = entry + longint'(offset);
+      high = shaped_job(620, 4, 1, 1, 1, 4'hf);
+      high.release_time = entry + ORDER_WINDOW;
+      low = shaped_job(621, 4, 1, 1, 1, 4'hf);
+      low.release_time = high.release_time - ORDER_GAP;
+      post(0, high);
+      wait (desc_rsp_tb.size() == 1);
+
+      // Ring 1 read held, then due so that its response is valid in the landing cycle
+      desc_latency = 1 << 20;
+      post(1, low);
+      wait (desc_q.size() == 1);
+      desc_latency = 20;
+      check(timebase + 10 < landing, {name, ": read accepted before the landing cycle"});
+      desc_q[0].due = landing - 1 - (timebase - cyc);
+      wait (desc_rsp_tb.size() == 2);
+      check(desc_rsp_tb[1] == landing, $sformatf(
+            "%s: landed at %0d expected %0d", name, desc_rsp_tb[1], landing));
+
+      expect_admission_order(name, low, 1, low.release_time, high, 0, high.release_time);
+      wr(R_ADMIT_WINDOW, 8192);
+    end
+  endtask
+
+  // A ring 1 head of the next slot, with the earlier release, becomes known from two cycles
+  // before to two cycles after the selection cycle of the ring 0 head. Both heads go the same
+  // way from selection to check. The window head is checked WINDOW_CHECK_DELAY cycles after its
+  // entry, and the slot head LEAD_CHECK_DELAY cycles after the strobe, which includes the cycle
+  // in which its release has just become known and selection waits. The slot head is the
+  // candidate exactly when it is known no later than the selection cycle of the window head.
+  task automatic test_known_order();
+    for (int offset = -2; offset <= 2; offset++) begin
+      job_desc_t high;
+      job_desc_t low;
+      logic [31:0] count;
+      logic [31:0] slot_low;
+      logic [31:0] slot_high;
+      longint unsigned entry;
+      longint unsigned strobe_time;
+      longint unsigned slot_time;
+      bit low_first;
+      string name;
+      name = $sformatf("known order %0d", offset);
+      run_one(name);
+      wr(R_ADMIT_WINDOW, 32'(ORDER_WINDOW));
+      ring_setup(0);
+      ring_setup(1);
+      entry = timebase + ORDER_SETUP;
+      strobe_time = entry + WINDOW_CHECK_DELAY + 1 - LEAD_CHECK_DELAY + longint'(offset);
+      high = shaped_job(630, 4, 1, 1, 1, 4'hf);
+      high.release_time = entry + ORDER_WINDOW;
+      low = shaped_job(631, 4, 1, 1, 1, 4'hf);
+      rd(R_SLOT_COUNT, count);
+      low.slot_rel = 1'b1;
+      low.slot_id = 8'(count + 1);
+      low.release_time = ORDER_WINDOW - ORDER_GAP;
+      post(0, high);
+      post(1, low);
+      wait (desc_rsp_tb.size() == 2);
+
+      // Strobe high in the cycle whose timebase is strobe_time
+      @(posedge clk);
+      while (timebase + 1 < strobe_time) @(posedge clk);
+      slot_strobe <= 1'b1;
+      @(posedge clk);
+      slot_strobe <= 1'b0;
+      rd(R_SLOT_TIME_LO, slot_low);
+      rd(R_SLOT_TIME_HI, slot_high);
+      slot_time = {slot_high, slot_low};
+      check(slot_time == strobe_time, $sformatf(
+            "%s: SLOT_TIME %0d expected %0d", name, slot_time, strobe_time));
+
+      low_first = (slot_time + LEAD_CHECK_DELAY - 1 <= entry + WINDOW_CHECK_DELAY);
+      if (low_first) begin
+        expect_admission_order(name, low, 1, slot_time + low.release_time, high, 0,
+                               high.release_time);
+      end else begin
+        expect_admission_order(name, high, 0, high.release_time, low, 1,
+                               slot_time + low.release_time);
+      end
+      wr(R_ADMIT_WINDOW, 8192);
+    end
+  endtask
+
   // Schedule of one job from the msv_sched_pkg latencies and the drain bounds, summed directly
   function automatic msv_sched_t expected_sched(input msv_desc_t d, input logic [CYCLE_W-1:0] r,
                                                 input logic [31:0] prefetch_allow,

@@ -79,6 +79,7 @@
     wait_cycles(5);
     desc_q.delete();
     desc_fetch_cyc.delete();
+    desc_rsp_tb.delete();
     pf_q.delete();
     exp_q.delete();
     exp_b_q.delete();
@@ -1279,6 +1280,8 @@
       run_one("what-if lead");
       test_whatif_lead();
     end
+    if (chosen("landing order")) test_landing_order();
+    if (chosen("known order")) test_known_order();
     if (chosen("place boundary")) begin
       run_one("place boundary");
       test_place_boundary();
