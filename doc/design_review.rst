@@ -223,3 +223,182 @@ shape. The findings below are fixed in the specification.
        Data and latency were not affected.
      - ``make model-test`` (listing rendering) and ``make dc-test``
        equal-pole cases. No test places an unaligned run on purpose.
+
+Review of the job-slot, export-end and shared-operator rules
+------------------------------------------------------------
+
+The interface and D&C listing changes for job slots, the end of an export
+under WRITE_OVERRUN, the Σ/V drain bound and the shared lane operators
+were reviewed from the requirements and the specification alone, by
+working cases through the text. Each finding was then checked against the
+RTL (msv_cmd, msv_dma, msv_regs and the D&C sequencer and lane operator
+set). Where the RTL already did one consistent thing, that behaviour is
+now written into the Interface page or the D&C listing. Where the RTL is
+at fault, it is unchanged for now and the fault is on the Known issues
+page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - A descriptor fetch that returns SLVERR, or a malformed descriptor,
+       is not taken and produces no record, so by the text its job slot
+       is never freed. Eight such fetches would hold every slot and hang
+       the block.
+     - high
+     - The RTL gives the slot and the completion place back when the
+       failed read's response arrives (msv_cmd_fetch), usable again from
+       the second cycle after the last read beat. The Rings section and
+       the further rules now say so.
+     - msv_cmd unit test ``fetch failures``: twenty failed fetches on two
+       rings, then STATUS.IDLE, and a job of a third ring runs.
+   * - R2-2
+     - K = 16, T = 3, SIGMA and V: 13 beats book one write-port turn
+       (D = 368 at WRITE_ALLOW 256), but the port sends Σ and each V
+       column as separate bursts, four in all. With three other exports
+       holding 16-beat bursts ready, the last burst leaves up to about
+       4 × 52 = 208 cycles after stage 4 finished, and a write response
+       within WRITE_ALLOW of it comes after the reservation end.
+     - medium
+     - None yet. The drain bound should count the bursts that the port
+       forms. The Exports section now gives the rule by which the port
+       cuts an export into bursts and notes the shortfall.
+     - None yet, listed in the known issues. Worked by reading the RTL,
+       not run.
+   * - R2-3
+     - U at M = 36, T = 16 with ``u_stride`` 320 goes out as 16 bursts of
+       9 beats against 9 booked turns. A K = 10 Gram export at 0x0F00
+       crosses 0x1000 and takes two bursts against one turn.
+     - medium
+     - None yet, as R2-2.
+     - None yet, listed in the known issues.
+   * - R2-4
+     - A timebase jump between a producer's finish and a stopped export's
+       reservation end: wb_time could be read as the finish plus D or as
+       the timebase at the end.
+     - medium
+     - wb_time is the timebase sampled in the cycle the export ends. A
+       remaining fault is listed: the ends of two exports are compared by
+       timebase value, so a backward jump between them can name the
+       earlier end (low).
+     - None yet. No test places a jump inside an export's drain.
+   * - R2-5
+     - WRITE_ALLOW written while a job is in flight: its export end could
+       be read with either value.
+     - medium
+     - WRITE_ALLOW and PREFETCH_ALLOW are read by each job when its
+       admission check begins, and the reservation keeps that end.
+     - None yet.
+   * - R2-6
+     - A stopped export that ends before the deadline: DEADLINE_MISS could
+       be read as set, because the results were never all written.
+     - medium
+     - DEADLINE_MISS is set when the job ran and wb_time is later than
+       deadline_time. A stopped export reports WRITE_OVERRUN alone.
+     - msv_cmd unit test ``wb deadline`` (wb_time equal to and one after
+       deadline_time). The stopped case is not tested.
+   * - R2-7
+     - The last write response arrives exactly at the reservation end F.
+     - medium
+     - The export is complete when its last response arrives in cycle
+       F − 3 or earlier, because the response takes three cycles to reach
+       the reservation. A later one sets WRITE_OVERRUN.
+     - None yet at the boundary.
+   * - R2-8
+     - Ring 0 has no free completion place, so its job B is not a head,
+       and a later-released job C of ring 1 is admitted first. B is then
+       rejected although firmware kept fewer than eight jobs without a
+       record.
+     - medium
+     - The firmware rule also keeps every ring at CRING_SIZE − 1 unread
+       records and jobs without a record or fewer.
+     - msv_cmd unit tests ``cring full`` and ``place boundary`` for the
+       place reservation. The cross-ring order is not tested.
+   * - R2-9
+     - A higher-priority head becomes known while another ring's
+       candidate is checked: re-check of the old candidate or a new
+       selection.
+     - medium
+     - The check is cancelled and selection starts again after the
+       one-cycle wait, so the new head can be the candidate.
+     - None yet.
+   * - R2-10
+     - A record response or a CRING_TAIL write frees a ring's slot or
+       place in the cycle of a selection.
+     - medium
+     - A row of the concurrent-events table: the selection goes ahead and
+       the ring counts as refilling from the next cycle.
+     - None yet.
+   * - R2-11
+     - ENABLE is cleared while a descriptor read is in flight: the
+       descriptor could be taken or dropped.
+     - medium
+     - It is dropped if ENABLE is still clear in the cycle after its last
+       beat, with no record, no halt and its slot given back. A related
+       case is a design fault and is listed: firmware that clears ENABLE,
+       rewrites DRING_HEAD and sets ENABLE before the read lands gets the
+       old descriptor taken and DRING_HEAD one past the new value, so the
+       descriptor at the new head is skipped without a record (high).
+     - msv_cmd unit test ``fetch failures`` for the dropped read. The
+       rewritten-head case is not tested.
+   * - R2-12
+     - A head that lands inside the window: its check cycle was not given,
+       so the outcome near the lead limit was unpredictable.
+     - medium
+     - It is checked 9 cycles after its last read beat, and both figures
+       of 9 include the one-cycle wait.
+     - None yet for the landed head. ``lead boundary`` and ``window
+       boundary`` cover the other two check cycles.
+   * - R2-13
+     - A slot-relative release fixed at strobe n that lies beyond strobe
+       n + 1 could be rejected as a past slot.
+     - medium
+     - d is evaluated only until the release is known, and a fixed
+       release stands.
+     - None yet.
+   * - R2-14
+     - Whether a rejected head takes an admission sequence number, which
+       decides the bank and engine of the next job.
+     - medium
+     - Only an admitted job takes a sequence number.
+     - msv_cmd unit test ``spacing`` (admissions around rejected jobs,
+       against a reference model that numbers only admitted jobs).
+   * - R2-15
+     - A timebase jump in the cycle a candidate passes its check.
+     - medium
+     - A row of the concurrent-events table: the check is cancelled and
+       the head is checked again against the corrected time.
+     - None yet.
+   * - R2-16
+     - The owner of the shared operators in the two cycles where an
+       iteration's tau lands after the next phase has started.
+     - medium
+     - The D&C listing states ownership by the phase cycles of the latency
+       table, that the solver issues nothing shared after cycle B + 47,
+       and that msv_dcvec forms λ_p in cycle 0 of the eigenvector phase.
+     - Owner assertions of the msv_dc_lane_ops checker in ``make
+       dc-test``, and its lat_dc check of every job.
+   * - R2-17
+     - The example of an 18-beat Gram export, which no K gives.
+     - low
+     - The example is a K = 12 export of 20 beats.
+     - Not applicable.
+   * - R2-18
+     - "The lead" in the higher-priority rejection rule was not defined.
+     - low
+     - The text names the first admission check, which is left out of
+       both sides of the comparison.
+     - msv_cmd unit test ``what-if lead``.
+   * - R2-19
+     - "The shortest tree is longer than that at every level" is false at
+       l = 3.
+     - low
+     - The tree of level l (17 l cycles) is longer than B + 10 at every
+       level up to K_MAX = 32.
+     - Not applicable.

@@ -196,12 +196,14 @@ header ``sw/msv_regs.h`` gives the same map.
      - PREFETCH_ALLOW
      - RW
      - 1024
-     - Cycles reserved for the channel prefetch before the release
+     - Cycles reserved for the channel prefetch before the release, read
+       by each job when its admission check begins
    * - 0x018
      - WRITE_ALLOW
      - RW
      - 256
-     - Write-latency allowance added to every export drain bound
+     - Write-latency allowance added to every export drain bound, read
+       by each job when its admission check begins
    * - 0x01C
      - TRUNC_FRAC
      - RW
@@ -360,6 +362,13 @@ ENABLE stops the ring from taking new descriptors. Jobs already taken still
 run and post their records. Setting ENABLE clears HALTED and the error,
 sets the phase to 1 and starts fetching at DRING_HEAD.
 
+A descriptor read that is in flight when ENABLE is cleared is dropped if
+ENABLE is still clear in the cycle after its last read beat. It is not
+taken, produces no record and leaves DRING_HEAD as it is, and the ring
+does not halt even if the read failed (the bus error is still captured in
+BUSERR_ADDR and BUSERR_INFO). If ENABLE has been set again by then, the
+descriptor is taken as usual.
+
 Interrupts
 ----------
 
@@ -413,7 +422,10 @@ head register. It fetches a descriptor only when it can also reserve a job
 slot (eight in all) and a place in the ring's completion ring, counting
 unread records and records of jobs already taken. A ring that cannot
 reserve them waits without blocking the other rings. A job slot is held
-from the descriptor fetch until the write response of the job's record.
+from the descriptor fetch until the write response of the job's record. A
+fetch that is not taken (a read error, a malformed descriptor or a dropped
+read) gives back its job slot and its completion place, and both can be
+reserved again from the second cycle after its last read beat.
 DRING_HEAD advances when the descriptor is taken into the head register,
 so every descriptor that the block takes produces exactly one record, in
 the order taken.
@@ -526,13 +538,17 @@ Selection
   begun: with ``d = (slot_id − SLOT_COUNT) mod 256``, the slot is the
   current one when d = 0 (release = SLOT_TIME + offset), a future one when
   1 ≤ d ≤ 127 (the head waits), and a past one when d ≥ 128 (the job is
-  rejected with RELEASE_CONFLICT). Among the eligible heads the one with
+  rejected with RELEASE_CONFLICT). d is evaluated only until the release
+  is known. Once fixed, the release stands even when it lies beyond the
+  next strobe. Among the eligible heads the one with
   the earliest release is the candidate, ties going to the lower ring
   number. The candidate is rejected with RELEASE_CONFLICT if a
   higher-priority head whose release is known, eligible or not, passes the
   admission checks below against the reservations as they stand but would
-  fail them as the next job admitted after the candidate. The lead is left
-  out of this comparison.
+  fail them as the next job admitted after the candidate. The first
+  admission check (R at least PREFETCH_ALLOW + 32 cycles ahead) is left
+  out of both sides of this comparison, and a higher-priority head with a
+  parameter error is not compared.
 
   No head is selected while any ring refills its head register, because
   the new head may have the earliest release. A ring refills while its
@@ -544,10 +560,14 @@ Selection
   a place does not hold up selection. Its next descriptor is not a head,
   so a job of another ring with a later release can be admitted first,
   and the waiting job is then checked against it. Firmware that relies on
-  release order across rings keeps at most eight jobs without a record. A
-  higher-priority head whose release becomes known while a candidate is
-  being checked restarts the check, and any other head that arrives then
-  waits for the next selection.
+  release order across rings keeps at most eight jobs without a record,
+  and in every ring at most CRING_SIZE − 1 unread records and jobs
+  without a record together. A head of higher priority than the candidate
+  whose release becomes known while the candidate is being checked
+  cancels the check, up to and including its last cycle. Selection then
+  starts again after the one-cycle wait, so the new head can become the
+  candidate. Any other head that arrives then waits for the next
+  selection.
 
 Admission
   The parameters are checked first (PARAM_ERROR). The schedule table then
@@ -560,9 +580,13 @@ Admission
     that was known before it entered the window is checked in the cycle in
     which the timebase equals R − ADMIT_WINDOW + 7, and a head of a slot
     that begins with a strobe is checked when the timebase equals
-    SLOT_TIME + 9. The smallest ADMIT_WINDOW that admits such a head is
-    therefore PREFETCH_ALLOW + 39, and the smallest offset of a
-    current-slot head is PREFETCH_ALLOW + 41.
+    SLOT_TIME + 9. A head that is eligible when it lands is checked 9
+    cycles after the last read beat of its descriptor. The two figures of
+    9 include the one-cycle wait for a new head or a newly known release.
+    The smallest ADMIT_WINDOW that admits such a head is therefore
+    PREFETCH_ALLOW + 39, the smallest offset of a current-slot head is
+    PREFETCH_ALLOW + 41, and a head that lands with R less than
+    PREFETCH_ALLOW + 41 cycles after its last read beat is rejected.
   * Every stage starts no earlier than the finish of the previous admitted
     job in that stage. For stage 3 this is the previous job on the same
     D&C engine. Engines alternate in admission order.
@@ -571,7 +595,9 @@ Admission
     admission order, and frees them at its scheduled stage 5 finish.
   * Every export bank the job needs is free at the start of its producer
     (stage 1 for GRAM, stage 4 for SIGMA and V, stage 5 for U). The bank is
-    the low bit of the admission sequence number.
+    the low bit of the admission sequence number. Only an admitted job
+    takes a sequence number, so a rejected head changes neither the bank
+    nor the engine of the next job.
 
   Every bound is inclusive. A stage, engine or export bank reserved up to
   cycle F can start its next job in cycle F, and a granule freed in cycle
@@ -622,14 +648,31 @@ reached memory but a write address or a write response of the export came
 after the reservation end, and the flag alone does not tell whether words
 are missing.
 
+The reservation end F is the cycle in which the next job's producer may
+start on the bank, D cycles after the producer's finish on the internal
+counter. The block takes three cycles to pass a write response on to the
+reservation, so an export whose last write response arrives in cycle
+F − 3 or earlier is complete, and one whose last response arrives later
+carries WRITE_OVERRUN.
+
 An export ends in the cycle the write response of its last burst arrives.
-An export stopped by WRITE_OVERRUN ends at that response or at its
-reservation end, whichever is later. The reservation end is the cycle in
-which the next job's producer may start on the bank, which on the
-timebase is the producer's finish plus D. An export that was stopped
-before it issued any burst therefore ends exactly at its reservation end.
-For example, a Gram export of 18 beats with WRITE_ALLOW 256 ends 480
-cycles after stage 1 finished if the write port never served it.
+An export stopped by WRITE_OVERRUN ends at that response or at F,
+whichever is later. An export that was stopped before it issued any burst
+therefore ends exactly at F. The end is taken as the timebase sampled in
+that cycle, which is the producer's finish plus D on the timebase unless a
+timebase jump came in between. For example, a Gram export at K = 12
+(20 beats) with WRITE_ALLOW 256 ends 480 cycles after stage 1 finished if
+the write port never served it.
+
+The write port cuts every export into segments and a burst never runs
+past the end of a segment, past a 4 KB boundary or beyond 16 beats. The
+Gram matrix is one segment. SIGMA is one segment and every V column is
+another. For U every column is a segment, and the int16 shifts are one
+more ahead of the columns. Note that the drain bound counts ⌈B/16⌉ turns
+of the write port, which is fewer than the bursts of an export with short
+V or U columns or with a 4 KB crossing. Such an export can overrun under
+heavy write traffic although memory answers within WRITE_ALLOW, as
+listed in Known issues.
 
 .. list-table::
    :header-rows: 1
@@ -764,7 +807,8 @@ No error stalls the compute pipeline or changes a job's latency.
    * - Export still draining when its bank reservation ends
      - write-back
      - Flag WRITE_OVERRUN, the export stops
-   * - Results not all written by R + deadline
+   * - Job with a deadline ran, and its wb_time is later than
+       deadline_time
      - retire
      - Flag DEADLINE_MISS, counted
    * - Timebase discontinuity while the job was in flight
@@ -815,8 +859,8 @@ Further rules
 -------------
 
 * A descriptor whose fetch returns a bus error, or that has a reserved bit
-  set, is not taken. It produces no record, DRING_HEAD does not advance and
-  the ring halts.
+  set, is not taken. It produces no record, DRING_HEAD does not advance,
+  the ring halts, and its job slot and completion place are given back.
 * A ring whose DRING_SIZE or CRING_SIZE is below 2 never fetches. Each ring
   has at most one descriptor fetch in flight.
 * An APB address with bits 1:0 not zero is unmapped and completes with
@@ -831,7 +875,10 @@ Further rules
   later timebase jump adds its size to it, as it does to SLOT_TIME.
 * A head whose slot has passed is rejected with RELEASE_CONFLICT ahead of
   any release order, and its record has release_time and deadline_time 0.
-* A job that did not run never carries DEADLINE_MISS.
+* A job that did not run never carries DEADLINE_MISS. A job that ran is
+  on time when its wb_time equals deadline_time. An export stopped by
+  WRITE_OVERRUN counts with its end, so a stop at or before deadline_time
+  does not by itself set DEADLINE_MISS.
 * LATE_INPUT takes precedence over a read error that arrives after the
   release cycle.
 
@@ -857,3 +904,10 @@ Concurrent events
        to that capture
    * - Two rings with heads of equal release
      - The lower ring number is the candidate
+   * - Record write response, CRING_TAIL or DRING_TAIL write, or setting
+       ENABLE, that lets a ring fetch, and a selection
+     - The selection goes ahead. The ring counts as refilling from the
+       next cycle
+   * - Timebase discontinuity and an admission check in progress
+     - The check is cancelled, up to and including its last cycle, and the
+       head is selected and checked again against the corrected time

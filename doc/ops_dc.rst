@@ -474,8 +474,9 @@ them:
   only the two lanes of the pair keep its results.
 * msv_dcsec is idle during the tree, so it forms w0 and sumw there. Its
   weights issue in cycle 0 of the tree, the sum passes the positions from
-  cycle 5 and sumw is ready in cycle B + 10. The shortest tree (17 cycles at
-  l = 1) is longer than that at every level.
+  cycle 5 and sumw is ready in cycle B + 10. The tree of level l takes
+  17 l cycles, which is longer than B + 10 at every level up to
+  K_MAX = 32 (17 against 12 at l = 1 and 85 against 42 at l = 5).
 * The origin phase forms the weights of the live positions in its first 4
   cycles, beside gap and mid, and starts the evaluation at mid in cycle 4.
   The deflation count of the level is taken in its first cycle. The
@@ -541,12 +542,21 @@ them:
        - divider, square root
        - divider, square root
 
-  The solver owns the shared operators in the origin phase and in every
-  iteration except in their cycle 0, and it leaves multiplier 1 to
-  msv_dcvec in origin cycle 8. The owner is registered a cycle ahead, so the operand select is
-  driven by a flop, and the results go back by the fixed binding. The
-  checker of msv_dc_lane_ops asserts that no unit ever issues to an
-  operator that it does not own in that cycle.
+  Ownership follows the phase cycles of the latency table, in which an
+  iteration is B + 48 cycles. The solver owns the shared operators in
+  cycles 1 to B + 27 of the origin phase and 1 to B + 47 of every
+  iteration, except multiplier 1 in origin cycle 8, and msv_dcvec owns
+  them in every other cycle. The solver issues its last operation, tau +
+  eta on its own adder 0, in cycle B + 47, and the new tau of cycles
+  B + 48 and B + 49 is a register write. In cycle 0 of the next phase the
+  solver issues only sub(d_j, d_o) on its own adder 0, and after the last
+  iteration it issues nothing, so the rank-one vector owns adders 2 to 5
+  from its cycle 0. The root λ_p = add(d_o, tau) is formed by msv_dcvec
+  on its adder 3 (lane adder 5) in cycle 0 of the eigenvector phase. The
+  owner is registered a cycle ahead, so the operand select is driven by a
+  flop, and the results go back by the fixed binding. The checker of
+  msv_dc_lane_ops asserts that no unit ever issues to an operator that it
+  does not own in that cycle.
 * There is no reciprocal unit. A lane never needs a reciprocal in a cycle
   in which it divides, so every ``recip(x)`` of the listing is formed as
   ``div(ONE, x)`` on the lane's divider, with the same latency. Both are
