@@ -1111,6 +1111,68 @@
     exp_due_tb = 0;
   endtask
 
+  // Failed descriptor fetches, and a fetch that lands while its ring is disabled, give back
+  // their job slots and completion places
+  task automatic test_fetch_failures();
+    job_desc_t d;
+    job_desc_t e;
+    job_desc_t f;
+    job_desc_t g;
+    msv_record_t rec;
+    logic [31:0] v;
+    int fetches;
+    ring_setup(0);
+    ring_setup(1);
+    err_addr.push_back(DRING_AREA);
+    d = default_job(110, timebase + 3000);
+    post(0, d);
+    e = default_job(111, timebase + 3000);
+    e.raw_or = 64'h2000_0000_0000_0000;
+    post(1, e);
+
+    // Ten halts on each ring, more than the eight job slots
+    for (int pass = 0; pass < 10; pass++) begin
+      wait_cycles(80);
+      rd(R_STATUS, v);
+      check(v[5:4] == 2'b11, $sformatf("fetch failures: both rings halted, pass %0d, STATUS %h",
+                                      pass, v));
+      wr(ring_reg(0, RING_CTRL), 0);
+      wr(ring_reg(0, RING_CTRL), 1);
+      wr(ring_reg(1, RING_CTRL), 0);
+      wr(ring_reg(1, RING_CTRL), 1);
+    end
+    wait_cycles(80);
+    rd(R_STATUS, v);
+    check(v[0] && v[5:4] == 2'b11, $sformatf("fetch failures: every slot back, STATUS %h", v));
+
+    // Another ring still fetches and runs
+    ring_setup(2);
+    f = default_job(112, timebase + 3000);
+    post(2, f);
+    take_record(rec, 20000);
+    expect_ran(rec, f, 2, f.release_time, "fetch failures: ring 2 runs");
+    check(rec_log.size() == 1, "fetch failures: no record for a failed fetch");
+
+    // Disable while the fetch is in flight, then enable again
+    ring_setup(3);
+    g = default_job(113, timebase + 3000);
+    fetches = desc_fetch_cyc.size();
+    post(3, g);
+    wr(ring_reg(3, RING_CTRL), 0);
+    wait_cycles(80);
+    check(desc_fetch_cyc.size() == fetches + 1, "fetch failures: fetch issued before the disable");
+    rd(ring_reg(3, DRING_HEAD), v);
+    check(v == 0, $sformatf("fetch failures: dropped fetch leaves DRING_HEAD, read %0d", v));
+    rd(ring_reg(3, RING_STATUS), v);
+    check(v[0] == 0, "fetch failures: dropped fetch does not halt the ring");
+    rd(R_STATUS, v);
+    check(v[0], $sformatf("fetch failures: dropped fetch gives its slot back, STATUS %h", v));
+    check(rec_log.size() == 1, "fetch failures: no record for a dropped fetch");
+    wr(ring_reg(3, RING_CTRL), 1);
+    take_record(rec, 20000);
+    expect_ran(rec, g, 3, g.release_time, "fetch failures: ring 3 runs after the enable");
+  endtask
+
   // Four heads known together, each admissible after the ones with earlier releases. The
   // candidate on ring 3 must not be rejected for the higher-priority heads behind it.
   task automatic test_whatif_rings(input longint unsigned gap1, input longint unsigned gap2,
@@ -1253,6 +1315,10 @@
     if (chosen("head after response")) begin
       run_one("head after response");
       test_head_after_response();
+    end
+    if (chosen("fetch failures")) begin
+      run_one("fetch failures");
+      test_fetch_failures();
     end
     if (chosen("wb deadline")) begin
       run_one("wb deadline");
