@@ -256,7 +256,7 @@ page.
        failed read's response arrives (msv_cmd_fetch), usable again from
        the second cycle after the last read beat. The Rings section and
        the further rules now say so.
-     - msv_cmd unit test ``fetch failures``: twenty failed fetches on two
+     - msv_cmd unit test ``fetch failures``: 22 failed fetches on two
        rings, then STATUS.IDLE, and a job of a third ring runs.
    * - R2-2
      - K = 16, T = 3, SIGMA and V: 13 beats book one write-port turn
