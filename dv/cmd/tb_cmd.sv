@@ -274,6 +274,7 @@ module tb_cmd;
   desc_pending_t desc_q[$];
   int desc_latency = 20;
   longint unsigned desc_fetch_cyc[$];
+  longint unsigned desc_fetch_addr[$];
 
   always @(posedge clk) begin
     dma_cmd_desc_rsp_valid <= 1'b0;
@@ -293,6 +294,7 @@ module tb_cmd;
       p.rsp.desc = raw;
       desc_q.push_back(p);
       desc_fetch_cyc.push_back(cyc);
+      desc_fetch_addr.push_back(cmd_dma_desc_req.addr);
     end
     if (desc_q.size() != 0 && desc_q[0].due <= cyc) begin
       dma_cmd_desc_rsp <= desc_q[0].rsp;

@@ -79,6 +79,7 @@
     wait_cycles(5);
     desc_q.delete();
     desc_fetch_cyc.delete();
+    desc_fetch_addr.delete();
     desc_rsp_tb.delete();
     pf_q.delete();
     exp_q.delete();
@@ -1172,6 +1173,72 @@
     wr(ring_reg(3, RING_CTRL), 1);
     take_record(rec, 20000);
     expect_ran(rec, g, 3, g.release_time, "fetch failures: ring 3 runs after the enable");
+
+    // Stale reads, on a fresh block with a slow descriptor read
+    reset_dut();
+    wait_cycles(4);
+    desc_latency = 200;
+    stale_read_case(0, 1);
+    stale_read_case(1, 0);
+    desc_latency = 20;
+  endtask
+
+  // A stale read: while the read of descriptor A at index 0 is in flight, ENABLE is cleared
+  // and set again. With new_head, descriptor B is at index 1 and DRING_HEAD is rewritten to 1
+  // in between. The read of A is dropped when it lands, and the ring fetches again at DRING_HEAD.
+  task automatic stale_read_case(input int r, input bit new_head);
+    job_desc_t a;
+    job_desc_t b;
+    job_desc_t runs;
+    msv_record_t rec;
+    logic [31:0] v;
+    string name;
+    int fetches;
+    int responses;
+    int records;
+    int head;
+    longint unsigned dbase;
+    name = new_head ? "fetch failures: DRING_HEAD rewritten under a read"
+        : "fetch failures: ENABLE toggled under a read";
+    dbase = DRING_AREA + 64'(r) * 64'h10000;
+    ring_setup(r);
+    fetches = desc_fetch_cyc.size();
+    responses = desc_rsp_tb.size();
+    records = rec_log.size();
+    a = default_job(120 + 2 * r, timebase + 3000);
+    b = default_job(121 + 2 * r, timebase + 3000);
+    post(r, a);
+    if (new_head) post(r, b);
+    for (int i = 0; i < 100 && desc_fetch_cyc.size() == fetches; i++) @(posedge clk);
+
+    // Disable, rewrite the head, enable
+    head = new_head ? 1 : 0;
+    wr(ring_reg(r, RING_CTRL), 0);
+    if (new_head) wr(ring_reg(r, DRING_HEAD), 32'(head));
+    wr(ring_reg(r, RING_CTRL), 1);
+    check(desc_fetch_cyc.size() == fetches + 1 && desc_rsp_tb.size() == responses,
+          $sformatf("%s: read of A in flight across the writes, %0d issued, %0d landed", name,
+                    desc_fetch_cyc.size() - fetches, desc_rsp_tb.size() - responses));
+    check(desc_fetch_addr[fetches] == dbase, $sformatf("%s: first read at %h", name,
+                                                         desc_fetch_addr[fetches]));
+
+    // The descriptor at DRING_HEAD runs, and it is the ring's only record
+    runs = new_head ? b : a;
+    take_record(rec, 20000);
+    expect_ran(rec, runs, r, runs.release_time, name);
+    wait_cycles(3000);
+    check(rec_log.size() == records + 1,
+          $sformatf("%s: %0d records", name, rec_log.size() - records));
+    check(desc_fetch_cyc.size() == fetches + 2 && desc_fetch_addr[fetches+1] == dbase + 64'(head) * 64,
+          $sformatf("%s: %0d reads, the second at index %0d", name, desc_fetch_cyc.size() - fetches,
+                    head));
+    rd(ring_reg(r, DRING_HEAD), v);
+    check(v == 32'((head + 1) % RING_ENTRIES),
+          $sformatf("%s: DRING_HEAD %0d expected %0d", name, v, (head + 1) % RING_ENTRIES));
+    rd(ring_reg(r, RING_STATUS), v);
+    check(v[0] == 0, $sformatf("%s: RING_STATUS %h, halted", name, v));
+    rd(R_STATUS, v);
+    check(v[0] && v[7:4] == 0, $sformatf("%s: STATUS %h", name, v));
   endtask
 
   // Four heads known together, each admissible after the ones with earlier releases. The
