@@ -339,14 +339,22 @@ page.
      - ENABLE is cleared while a descriptor read is in flight: the
        descriptor could be taken or dropped.
      - medium
-     - It is dropped if ENABLE is still clear in the cycle after its last
-       beat, with no record, no halt and its slot given back. A related
-       case is a design fault and is listed: firmware that clears ENABLE,
-       rewrites DRING_HEAD and sets ENABLE before the read lands gets the
-       old descriptor taken and DRING_HEAD one past the new value, so the
-       descriptor at the new head is skipped without a record (high).
-     - msv_cmd unit test ``fetch failures`` for the dropped read. The
-       rewritten-head case is not tested.
+     - It is dropped if ENABLE is clear in any cycle from its fetch
+       decision to the cycle after its last beat, even if ENABLE has been
+       set again, with no record, no halt and its slot given back. The
+       ring then fetches again at DRING_HEAD. The RTL as first written
+       looked at ENABLE only when the read landed, so firmware that
+       cleared ENABLE, rewrote DRING_HEAD and set ENABLE before the read
+       landed got the old descriptor taken and the descriptor at the new
+       head skipped without a record (high). msv_cmd_fetch now marks a
+       read in flight as stale when ENABLE is low or DRING_HEAD is
+       written, and drops it when it lands.
+     - msv_cmd unit test ``fetch failures``: the dropped read, DRING_HEAD
+       rewritten from 0 to 1 under the read of index 0 (index 1 is the
+       only record and DRING_HEAD ends at 2), and ENABLE cleared and set
+       under a read (the descriptor is read twice and runs once). The
+       msv_cmd_fetch proof of ``make cmd-formal`` checks every head
+       register against the same rule.
    * - R2-12
      - A head that lands inside the window: its check cycle was not given,
        so the outcome near the lead limit was unpredictable.

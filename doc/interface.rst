@@ -362,12 +362,17 @@ ENABLE stops the ring from taking new descriptors. Jobs already taken still
 run and post their records. Setting ENABLE clears HALTED and the error,
 sets the phase to 1 and starts fetching at DRING_HEAD.
 
-A descriptor read that is in flight when ENABLE is cleared is dropped if
-ENABLE is still clear in the cycle after its last read beat. It is not
+A descriptor read is dropped if ENABLE of its ring is clear in any cycle
+from the cycle after its fetch decision to the cycle after its last read
+beat, even if ENABLE has been set again by then. A dropped read is not
 taken, produces no record and leaves DRING_HEAD as it is, and the ring
 does not halt even if the read failed (the bus error is still captured in
-BUSERR_ADDR and BUSERR_INFO). If ENABLE has been set again by then, the
-descriptor is taken as usual.
+BUSERR_ADDR and BUSERR_INFO). Because DRING_HEAD can only be written while
+ENABLE is clear, a read issued before a write of DRING_HEAD is always
+dropped. For example, firmware that clears ENABLE while the descriptor at
+index 0 is being read, writes 1 to DRING_HEAD and sets ENABLE again gets
+no record for index 0, and the ring fetches index 1 next. A ring with a
+read to be dropped fetches again at DRING_HEAD once the read has landed.
 
 Interrupts
 ----------

@@ -71,6 +71,12 @@ module msv_cmd_fetch_formal
   logic desc_taken;
   logic [RING_W-1:0] rsp_ring;
 
+  // Reads in flight per ring, from the request to the response, and whether ENABLE was low or
+  // DRING_HEAD was written since the request
+  logic [RINGS-1:0][FIFO_W:0] reads_q;
+  logic [RINGS-1:0] reading;
+  logic [RINGS-1:0] stale_q;
+
   // Taken descriptors per ring, and jobs held past the head register per ring
   logic [RINGS-1:0][31:0] taken_tag_q;
   logic [RINGS-1:0] taken_q;
@@ -81,6 +87,7 @@ module msv_cmd_fetch_formal
   assign desc_accept = cmd_dma_desc_req_valid && dma_cmd_desc_req_ready;
   assign rsp_ring = dma_cmd_desc_rsp.ring;
   assign desc_taken = dma_cmd_desc_rsp_valid && regs_cmd_cfg.ring[rsp_ring].enable
+      && !stale_q[rsp_ring]
       && !dma_cmd_desc_rsp.bus_error && (dma_cmd_desc_rsp.desc.rsvd0 == '0)
       && (dma_cmd_desc_rsp.desc.rsvd1 == '0) && (dma_cmd_desc_rsp.desc.rsvd1b == '0);
 
@@ -90,6 +97,8 @@ module msv_cmd_fetch_formal
       desc_rd_q <= '0;
       taken_q <= '0;
       held_q <= '0;
+      reads_q <= '0;
+      stale_q <= '0;
     end else begin
       if (desc_accept) begin
         desc_ring_q[desc_wr_q[FIFO_W-1:0]] <= cmd_dma_desc_req.ring;
@@ -103,9 +112,24 @@ module msv_cmd_fetch_formal
         end else if (admit_fetch_take && (admit_fetch_take_ring == RING_W'(r))) begin
           taken_q[r] <= 1'b0;
         end
+        reads_q[r] <= reads_q[r] + (FIFO_W + 1)'(desc_accept && (cmd_dma_desc_req.ring == RING_W'(r)))
+            - (FIFO_W + 1)'(dma_cmd_desc_rsp_valid && (rsp_ring == RING_W'(r)));
+        if (dma_cmd_desc_rsp_valid && (rsp_ring == RING_W'(r))) begin
+          stale_q[r] <= 1'b0;
+        end else if (reading[r] && (!regs_cmd_cfg.ring[r].enable
+            || regs_cmd_cfg.ring[r].dring_head_we)) begin
+          stale_q[r] <= 1'b1;
+        end
         held_q[r] <= held_q[r] + COUNT_W'(admit_fetch_take && (admit_fetch_take_ring == RING_W'(r)))
             - COUNT_W'(jobs_fetch_rec_done && (jobs_fetch_rec_ring == RING_W'(r)));
       end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      reading[r] = (cmd_dma_desc_req_valid && (cmd_dma_desc_req.ring == RING_W'(r)))
+          || (reads_q[r] != '0);
     end
   end
 
@@ -144,6 +168,11 @@ module msv_cmd_fetch_formal
           assert (fetch_admit_head[r].desc.tag == taken_tag_q[r]);
         end
       end
+      // A stale read flag lives only while its ring's read is in flight
+      for (int r = 0; r < RINGS; r++) begin
+        if (u_fetch.head_stale_q[r]) assert (u_fetch.head_state_q[r] == 2'd1);
+        assert ((u_fetch.head_state_q[r] == 2'd1) == reading[r]);
+      end
       // Job slots cover every head and every job until its record, never more than eight
       assert (u_fetch.taken_q == head_count + held_total);
       assert (u_fetch.taken_q <= 4'(JOB_SLOTS));
@@ -159,6 +188,7 @@ module msv_cmd_fetch_formal
     if (rst_n) begin
       cover (admit_fetch_take);
       cover (jobs_fetch_rec_done);
+      cover (dma_cmd_desc_rsp_valid && regs_cmd_cfg.ring[rsp_ring].enable && stale_q[rsp_ring]);
     end
   end
 

@@ -50,6 +50,7 @@ module msv_cmd_fetch
   logic [RINGS-1:0] head_past_q;
   logic [RINGS-1:0] head_eligible_q;
   logic [RINGS-1:0] head_changed_q;
+  logic [RINGS-1:0] head_stale_q;
   logic [RINGS-1:0][CYCLE_W-1:0] head_release_q;
   logic [CYCLE_W-1:0] horizon_q;
 
@@ -128,7 +129,8 @@ module msv_cmd_fetch
   assign rsp_ring = dma_cmd_desc_rsp.ring;
   assign rsp_malformed = (dma_cmd_desc_rsp.desc.rsvd0 != '0) || (dma_cmd_desc_rsp.desc.rsvd1 != '0)
       || (dma_cmd_desc_rsp.desc.rsvd1b != '0);
-  assign rsp_drop = dma_cmd_desc_rsp_valid && !regs_cmd_cfg.ring[rsp_ring].enable;
+  assign rsp_drop = dma_cmd_desc_rsp_valid
+      && (!regs_cmd_cfg.ring[rsp_ring].enable || head_stale_q[rsp_ring]);
   assign rsp_fail = dma_cmd_desc_rsp_valid && !rsp_drop
       && (dma_cmd_desc_rsp.bus_error || rsp_malformed);
   assign rsp_ok = dma_cmd_desc_rsp_valid && !rsp_drop && !rsp_fail;
@@ -221,6 +223,7 @@ module msv_cmd_fetch
       head_past_q <= '0;
       head_eligible_q <= '0;
       head_changed_q <= '0;
+      head_stale_q <= '0;
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         logic [SLOT_DIST_W-1:0] distance;
@@ -234,6 +237,11 @@ module msv_cmd_fetch
               head_state_q[r] <= rsp_ok ? HEAD_FULL : HEAD_EMPTY;
               head_known_q[r] <= !dma_cmd_desc_rsp.desc.slot_rel;
               head_past_q[r]  <= 1'b0;
+              head_stale_q[r] <= 1'b0;
+            end else if (!regs_cmd_cfg.ring[r].enable || regs_cmd_cfg.ring[r].dring_head_we) begin
+              // The read was issued for the old ring state, so it is dropped when it lands
+              // even if ENABLE is set again by then
+              head_stale_q[r] <= 1'b1;
             end
           end
           HEAD_FULL: begin
@@ -246,7 +254,10 @@ module msv_cmd_fetch
               else if (distance[SLOT_DIST_W-1]) head_past_q[r] <= 1'b1;
             end
           end
-          default: head_state_q[r] <= HEAD_EMPTY;
+          default: begin
+            head_state_q[r] <= HEAD_EMPTY;
+            head_stale_q[r] <= 1'b0;
+          end
         endcase
         head_eligible_q[r] <= (head_state_q[r] == HEAD_FULL) && head_known_q[r] && cycle_ge(
             horizon_q, head_release_q[r]
