@@ -193,7 +193,7 @@ runs for several minutes. Each prints its figures and a final
      - The D&C stage alone at iters = 10 on 120,000 synthetic T
        (K from 2 to 32, non-negative off-diagonals, random, clustered and
        graded diagonals) and one directed graded T of K = 14:
-       ‖T Q_D − Q_D Λ‖_F / ‖T‖_F and max |Q_D^T Q_D − I| below 1e-4. Every
+       ‖T Q_D − Q_D Λ‖_F / ‖T‖_F and max ``|Q_D^T Q_D − I|`` below 1e-4. Every
        T that misses is compared word for word with the NumPy rendering of
        the listing and tried again at iters = 15. Then 2,000 whole jobs on
        channels with up to 60 dB of column power spread and up to 99 % of
@@ -204,7 +204,7 @@ runs for several minutes. Each prints its figures and a final
        0 dB SNR per link, iters = 10. The achievable rate with K = 16,
        M = 128 from the post-processed SINR of U^H H V, and the capacity
        after dimension reduction of 8 panels of M = 32, K = 32, T = 16,
-       each within 1 % of a float64 SVD. The worst max |V^H V − I| and
+       each within 1 % of a float64 SVD. The worst max ``|V^H V − I|`` and
        ‖BV − VΛ‖_F / ‖B‖_F of all jobs, each below 1e-4. Misses are
        printed as a list.
 
@@ -223,7 +223,7 @@ accuracy harness measures the figures below on 200 draws per case.
 
    * - Case
      - Rate or capacity against float64
-     - Worst max |V^H V − I|
+     - Worst max ``|V^H V − I|``
      - Worst ‖BV − VΛ‖_F / ‖B‖_F
    * - K = 16, M = 128
      - below 0.001 %
@@ -269,7 +269,7 @@ through the read port of the engine's output bank. The testbench checks:
 * ``ndefl`` and the rest of the job context at the finish;
 * for jobs of 10 or more iterations, the float64 bounds of the
   accuracy target on the returned values (eigenvalues against a Sturm
-  bisection of T, max |Q_D^T Q_D − I| and ‖T Q_D − Q_D Λ‖_F / ‖T‖_F, all
+  bisection of T, max ``|Q_D^T Q_D − I|`` and ‖T Q_D − Q_D Λ‖_F / ‖T‖_F, all
   below 1e-4).
 
 The constructed cases would pass vacuously if the listing stopped
@@ -986,14 +986,32 @@ elaborations and a whole ``.ci/run`` were not run for these figures (the
 D&C build and the elaborations need the machine-wide lock, which a
 synthesis run held).
 
-A whole run has not been timed since these changes, so the following is
-an estimate and not a measurement. Lint took 216 s and elab 2,465 s in the
-last run that reported them, and elab now runs beside both test and
-mutants. The dma rows that used to run out of time now take one to three
-minutes once the regression has filled the cache. The cmd rows took a few
-minutes each in the rerun on the shared machine, and the four FP operator
-rows 434 s two at a time at a load of about 25 in an earlier measurement.
-The U builder row was not timed again. We therefore expect ``.ci/run`` to take
-about lint plus the longer of elab and test plus mutants, which is still
-above half an hour but far below 120 minutes. The next run of ``.ci/run``
-prints the time of every step and replaces this estimate.
+A whole run of ``.ci/run`` after these changes took 4,217 s on this
+machine, with the latency count running beside it at the lowest priority
+and, for about 20 minutes, another build, a formal run and a unit test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Notes
+   * - lint
+     - 190 s
+     - five builds, Verilator and slang, and the format check
+   * - test
+     - 3,040 s
+     - the default-build D&C unit-test model built in 1,132 s, the five
+       testbenches in 295 to 482 s each beside it, then 121 tests, all
+       passed
+   * - mutants
+     - 984 s
+     - 31 rows, four at a time, 34% of the compilations from the cache
+   * - elab (beside test and mutants)
+     - 3,355 s
+     - K_MAX 8 169 s (2.6 GB), then under the lock the default build
+       958 s (13.0 GB), K_MAX 16 flattened 309 s (5.1 GB), M_MAX 32
+       1,301 s (12.1 GB) and M_MAX 64 709 s (12.7 GB)
+
+Elab is now the longest step, so the run takes about lint plus elab. Two
+K_MAX 32 elaborations do not fit in memory side by side.
