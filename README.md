@@ -32,11 +32,11 @@ dominant columns.
 - Four descriptor rings with strict priority, absolute or slot-relative
   releases against a 64-bit timebase, admission against the reservations of
   every stage, D&C engine, channel granule and export bank, deadline tracking
-  and completion records in per-ring completion rings. The priority check
-  still rejects some lower-priority jobs that would fit (see the known
-  issues).
+  and completion records in per-ring completion rings.
 - Five-stage job pipeline with double-buffered hand-offs, two D&C engines and
-  a four-slot reflector store, so up to six jobs are in flight.
+  a four-slot reflector store, so up to six jobs are in flight. Each D&C lane
+  has one operator set (six adders, three multipliers, a divider and a square
+  root) shared by the secular solver and the vector unit.
 - Exact 40-bit Gram accumulation, FP32 arithmetic everywhere after it (round
   to nearest even, subnormals flushed), correctly rounded divide, reciprocal
   and square root, all fully pipelined.
@@ -58,10 +58,13 @@ dominant columns.
 ## Running
 
 The test command is `make test`, and `.ci/run` runs `make lint`, then `make
-elab` beside `make test`, then `make mutants`, after installing the Python
-packages it needs, and prints the time of each. `make test` runs the unit tests and the `ci` tier
-of `dv/tb/regression.list`, and `make tb-regress` runs every top-level line on
-every build.
+elab` in the background beside `make test` and then `make mutants`, after
+installing ccache and the Python packages it needs, and prints the time of
+each. `make test` runs the unit tests and the `ci` tier of
+`dv/tb/regression.list`, `make test-full` runs the unit tests and both tiers,
+and `make tb-regress` runs every top-level line on every build. Every
+Verilator build compiles through ccache when it is on the path, with its
+cache in `build/ccache`.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, Verible, Python 3.11 with NumPy and gcc, and the
 Python package softfloatpy checks the FP operators. The float64 references of
@@ -72,12 +75,14 @@ not needed.
 |---|---|
 | `make lint` | Verilator -Wall and slang on every tested build, Verible format check of `rtl/` |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
-| `make test` | unit tests, model tests and the top-level regression |
+| `make test` | unit tests, model tests and the `ci` tier of the top-level regression |
+| `make test-full` | unit tests, model tests and both tiers of the top-level regression |
 | `make mutants` | the mutant table against its catching tests |
 | `make tb-build BUILD=<build>` | top-level testbench of one build (default, k8, k16, m32, m64) |
 | `make tb-run BUILD=<build> TEST=<name> SEED=<n>` | one top-level test |
 | `make schedule` | regenerates `doc/schedule_table.rst` |
-| `make synth UNIT=<module>` | ASAP7 synthesis and floorplan timing of one unit |
+| `make synth UNIT=<module>` | ASAP7 synthesis and floorplan timing of one unit (`KEEP=1` keeps its lanes, stores and operators as separate blocks) |
+| `make tb-latency` | the latency count at the requirements' full channel counts, outside CI |
 | `make cmd-formal` | bounded proofs of msv_cmd |
 
 ## Measured results
@@ -99,6 +104,8 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | Secular iteration at merge size L | about 50 + L cycles | L + 48 cycles, every level cycle-exact | `make dc-test-k8` |
 | FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
 | Units at 3 ns, both corners | positive setup slack | +663 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist; msv_hh, msv_back, msv_ubuild and msv_dc_engine not synthesized whole | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
+| msv_hh and msv_gram at 3 ns, lanes, stores and operators kept as blocks | positive setup slack | rest of msv_hh +1,921 ps, rest of msv_gram +2,046 ps at the slow corner; msv_back timing, msv_ubuild and msv_dc_engine not measured | `make synth UNIT=<unit> KEEP=1 ABC_AREA=1` |
+| FP operators per D&C lane | one of a kind for each busy in the same cycle | 11 (18 before the sharing) | counted from the RTL of `msv_dc_lane_ops`; `make synth UNIT=msv_dc_engine` did not finish |
 
 The accuracy figures come from the C reference model, which the RTL matches
 bit for bit in the unit tests and in the top-level scoreboard. The stage
@@ -106,13 +113,13 @@ latencies of every tested build are in `doc/schedule_table.rst`.
 
 The `ci` tier of the top-level regression runs on all five builds against
 the C reference model, with every bound checker, random memory latency,
-backpressure, errors, resets and timebase jumps. In the CI run of this
-landing (`make test`) it passed 33 of 35 runs on the default build, 13 of
-15 on K_MAX 8, 9 of 11 on K_MAX 16, 9 of 11 on M_MAX 32 and 10 of 11 on
-M_MAX 64, and every unit and model test passed. The failing runs are the
-four-ring `random` streams and `rings`, where the priority check still
-rejects some lower-priority jobs that would fit. They are in
-`doc/known_issues.rst`, and `make test` reports them without failing.
+backpressure, errors, resets and timebase jumps, and four-ring streams posted
+in order within the eight job slots. In the last full run of `.ci/run`
+(`make test`) every run passed: 35 on the default build, 15 on K_MAX 8 and
+11 each on K_MAX 16, M_MAX 32 and M_MAX 64, with all 38 unit and model
+tests.
+The whole `.ci/run` took 4,217 s on this machine with other work beside
+it, over the half-hour aim (see the known issues).
 
 The known issues, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
