@@ -1,67 +1,63 @@
 Known issues
 ============
 
-This list holds every failing test, missed target, untested area and
-feature not yet built, each with its reason. Failing tests stay in the
-regression and are named in ``dv/known_failures.txt``, which
-``make test`` reads so that they are reported without failing the run.
+This list holds every failing test, missed target, design fault not yet
+fixed, untested area and feature not yet built, each with its reason.
+Failing tests stay in the regression and are named in
+``dv/known_failures.txt``, which ``make test`` reads so that they are
+reported without failing the run.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
+No test of ``make test`` fails, and ``dv/known_failures.txt`` lists none.
+In the last whole run of ``.ci/run`` every unit and model test and every
+``ci`` run of the five builds passed (121 passed, 0 failed). The
+four-ring runs of ``random`` and ``rings`` that used to fail now pass on
+every build. Their failures had two causes. The testbench posted more
+descriptors than the eight job slots hold, so a later job of another ring
+was admitted ahead of a descriptor that waited for a slot, which the
+specification allows, and the testbench now posts in order within the
+slots. The RTL also let a head be selected in the one cycle after another
+ring's head had landed but before it was eligible, and selection now
+waits for that cycle (the msv_cmd unit test ``landing order`` and
+``known order`` cases fail on the old RTL). The K_MAX 16 runs ``random``
+seeds 3 and 5 (24 jobs, four rings), which failed on the old testbench,
+pass on the new one.
 
-   * - Test
-     - Reason
-   * - ``tb/default/rings/1``
-     - Three lower-priority candidates are rejected with RELEASE_CONFLICT
-       although the higher-priority heads would still fit. The releases are
-       296, 2,641 and 3,609 cycles apart. Part of the cause was a ring 0
-       head admitted while lower rings were still fetching their heads, and
-       selection now waits for every refill (interface specification,
-       Selection). On a K_MAX 8 build the same seed then rejects 5 jobs
-       instead of 7 (job 0 on ring 3 and four ring 2 jobs), so a second
-       cause remains. The default build has not been re-run.
-   * - ``tb/k8/overrun_gram/1``
-     - A job whose only export overran before issuing any beat posts a
-       wb_time although no write response arrived. The specification
-       defines wb_time only by the last export response. The other overrun,
-       stall, bus error and same-cycle tests pass on the K_MAX 8 build since
-       the overrun and ring fixes.
-   * - ``tb/default/overrun_*/1``, ``tb/default/stall_aw/1``,
-       ``tb/default/stall_b/1``, ``tb/default/bus_error_rings/1``,
-       ``tb/default/error_same_cycle/1``, ``tb/default/read_interleave/1``
-     - These failed on the default build before the overrun and bus error
-       fixes and the current WRITE_OVERRUN rule: overrun exports held words
-       of the job two places later, BUSERR_INFO gave ring 0 for rings 1 to
-       3, and WRITE_OVERRUN came with complete data. ``read_interleave`` got LATE_INPUT because its
-       slow R channel needed more than PREFETCH_ALLOW, which the test now
-       raises. None has been rerun on the default build since, because the
-       build did not get its turn in time. ``stall_w`` passed there.
-   * - ``tb/<build>/random/1/JOBS=12`` on k8, k16 and m32,
-       ``tb/<build>/random/2/JOBS=8_RESET=1`` on every build, the eight
-       four-ring runs ``tb/k8/random/3`` to ``tb/k8/random/10``
-       (``JOBS=24``), ``tb/k8/rings/1``
-     - The same priority fault as ``tb/default/rings/1``, found by the
-       four-ring runs of ``random``. Their releases are placed so that every
-       higher-priority head stays admissible right after each lower-priority
-       candidate (Verification, section "Top-level testbench"), yet some
-       lower-priority candidates get RELEASE_CONFLICT. In ``random`` seed 1
-       on the K_MAX 8 build the ring 2 head that follows the rejected ring 3
-       job sits exactly at the limit of its Σ/V export bank. Every job that
-       runs is exact, and the one-ring runs (``+RINGS=1``) pass on every
-       build. Seed 1 passes on the default and M_MAX 64 builds.
-   * - ``cmd`` (random stream, other seeds)
-     - Run alone (``+TEST=random stream``) on seeds 1 to 120, 16 seeds end
-       with one to three jobs rejected with RELEASE_CONFLICT that the
-       reference model of the test expects to run, although their
-       descriptors were posted thousands of cycles before their release.
-       The reference model does not count the eight job slots, so a head
-       that waits for a slot until its release is too close is suspected,
-       but this has not been checked. Seed 7, which ``make cmd-test`` runs,
-       passes.
+Design faults not yet fixed
+---------------------------
+
+These were found by reading the RTL against the review of the job-slot,
+export-end and shared-operator rules (Design review, last table). None
+has a test yet.
+
+* The drain bound of an export bank undercounts write bursts (medium).
+  The bound D = 112 × ⌈B/16⌉ + WRITE_ALLOW counts one write-port turn per
+  16 beats, but msv_dma_wsched sends Σ, every V column and every U column
+  as bursts of their own and splits a burst at a 4 KB boundary. At K = 16,
+  T = 3 with SIGMA and V, the 13 beats book one turn (D = 368 at
+  WRITE_ALLOW 256) and leave as four bursts. With three other exports
+  holding 16-beat bursts ready, the export can get WRITE_OVERRUN although
+  memory answers within WRITE_ALLOW. U at M = 36, T = 16 (16 bursts against
+  9 turns) and a K = 10 Gram export across a 4 KB boundary (2 against 1)
+  are short in the same way. The Exports section of the interface
+  specification points here.
+* wb_time takes the later of the last answered export end and the last
+  stopped export end by comparing timebase values (msv_cmd_jobs), so a
+  backward timebase jump between the two ends can give the earlier one
+  (low). The record carries TIMEBASE_JUMP in that case.
+* The U RAM of the msv_dcvec lanes (``u_u_ram_b``) is read and written at
+  the same address in one cycle in most top-level runs that use the D&C
+  stage, and ``msv_ram_chk`` reports it as a warning (for example 2,010
+  warnings over the first 15 K_MAX 16 runs). Every export stays bit-exact
+  against the model with the flop RAMs, so the word read in that cycle is
+  probably unused, but that has not been shown. The RAMs now map to
+  register-file macros in synthesis, and the top level has not been run
+  with the macro models (``+define+MSV_RAM_MACROS``), so whether the macro
+  returns the same word on a collision is open. The seven D&C unit-test
+  groups pass with the macro models at K_MAX 8 and raise no collision
+  there.
 
 Missed targets
 --------------
@@ -77,79 +73,113 @@ Missed targets
    * - Latency with zero spread over 2,000 random and 200 degenerate
        channels, at both cap shapes
      - zero spread at the full counts
-     - zero spread over 1,375 jobs at M=64 K=16 and 825 at M=K=T=32, not yet the full counts
-     - ``make tb-latency`` (parts of it, see below)
+     - zero spread over all 2,200 jobs at M=64 K=16, and over 1,100 of 2,200 at M=K=T=32
+     - ``make tb-latency`` (part of it, see below)
    * - CI time
      - about 30 minutes
-     - not measured whole, see below
+     - 4,217 s (70 minutes) on this machine with other work beside it
      - ``.ci/run``
 
 The latency cap is met. The schedule gives 5,843 cycles at M=64, K=16,
 T=16, iters=10 (cap 6,000) and 10,810 at M=K=T=32 (cap 12,000), and the
-top-level test ``latency`` measures 5,843 on every job it runs. The D&C
-stage was cut twice in the end: first by overlapping its phases (3,946 to
-3,581 cycles), then by a 17-cycle close-pole step, the weight bound formed
-beside the deflation tree and secular iterations that start on the last
-operands of the one before (3,581 to 3,213 cycles). The stage is still
-about 360 cycles over its plan at K=16, mostly in the 40 secular
-iterations, so the margin under the cap is 157 cycles.
+top-level test ``latency`` measures 5,843 on every job it runs. The margin
+under the cap is 157 cycles, mostly because the D&C stage is still about
+360 cycles over its plan at K=16.
 
 ``make tb-latency`` splits each shape into eight parts of 250 random and
-25 degenerate channels. It ran once, on a machine shared with a CI run,
-on RTL that differs from this landing only in the D&C lanes' reciprocals
-(now formed on the dividers, the same values bit for bit) and in the
-selection rule of msv_cmd, which changes admission but no latency.
-Five of the eight parts at M=64, K=16 (1,250 random and 125 degenerate
-channels) and three of the eight at M=K=T=32 (750 and 75) finished before
-the end of the landing, every job at its table latency (5,843 and 10,810
-cycles) with zero spread. The other eight parts had not finished, so the
-full counts are still open.
+25 degenerate channels. In its last run all eight parts at M=64, K=16
+(2,000 random and 200 degenerate channels) and four of the eight at
+M=K=T=32 (1,000 and 100) finished before the end of the landing, every job
+at its table latency (5,843 and 10,810 cycles) with zero spread. The other
+four parts at M=K=T=32 had not finished, so that shape's full count is
+still open. The run used the RTL of the tree before the stale-read drop of
+msv_cmd_fetch, which acts only when firmware clears ENABLE while a
+descriptor read is in flight, and the latency test never does. A part
+took about 1,100 s of processor time at M=64 and about 2,200 s at
+M=K=T=32, so the whole run needs about an hour of eight free cores, and
+this one shared them with a CI run for its first 50 minutes.
 
-The CI run of this landing was measured on the same shared machine, with
-the latency run beside it, and with the steps partly overlapped by hand
-while ``.ci/run`` itself was being changed to run elaboration beside the
-regression. Lint took 216 s. Elaboration of the five builds took 2,465 s
-(the three K_MAX 32 builds about 10 to 13 minutes each, one at a time).
-``make test`` took 3,784 s, of which the default-build D&C unit-test model
-took 1,063 s before any testbench started (it now builds beside them).
-``make mutants`` had not finished when the landing closed. On an idle
-machine we expect about 80 to 100 minutes in all, well over the aim.
+The last whole run of ``.ci/run`` took 4,217 s (70 minutes), against
+6,042 s for the one before. It ran on this machine while other work ran
+beside it: the latency count at the lowest priority for the whole run,
+and for about 20 minutes another build, a formal run and a unit test.
+Lint took 190 s. ``make test`` took 3,040 s, of which the default-build
+D&C unit-test model took 1,132 s to build before its groups could run
+(the five testbenches built beside it in 295 to 482 s each).
+``make mutants`` took 984 s once the regression had filled the compiler
+cache (34% of the compilations hit it). Elab ran beside both and took
+3,355 s, and it is now the longest step: the default, M_MAX 32 and M_MAX 64
+elaborations need 12.1 to 13.0 GB each, so they run one at a time (958,
+1,301 and 709 s in that run), with the flattened K_MAX 16 build (309 s,
+5.1 GB) under the same lock. The time was cut twice, by hierarchical
+testbench builds and then by the compiler cache, narrowed mutant rows and
+elab beside the mutants, and it is still more than twice the aim. The
+next step would be a smaller elaboration of the K_MAX 32 builds, so that
+two can run at once.
 
 Not built or not run
 --------------------
 
-* msv_hh, msv_back, msv_ubuild and msv_dc_engine have not been synthesized
-  whole, the flattened run of msv_gram ended when ABC was killed at
-  13.3 GB, and the flattened design has not been synthesized at any build
-  (``make synth-top``). From
-  one Householder lane (72,015 cells, 1.3 GB in Yosys), a flattened run of a
-  stage with 32 lanes of FP operators is estimated at well over 5 GB and
-  more than an hour. The other units, one Gram lane, one Householder lane,
-  one back lane, the Householder, back and reflector stores and the sort
-  network of msv_back were synthesized alone and meet 3 ns at both corners
-  on the synthesized netlist (Synthesis, section Units of the default
-  build).
-  ``make pnr`` and the gate-level check from X in Icarus have not been run.
+* msv_dc_engine has not been synthesized at any build, before or after
+  the operator sharing. The default build was stopped after 21 minutes
+  with Yosys at 5.2 GB still in the coarse passes, and the K_MAX 8 build
+  after 16 minutes in the resource sharing pass. Its operators per lane
+  (18 before, 11 after) are counted from the RTL.
+* msv_hh and msv_gram were synthesized with their lanes, stores and FP
+  operators kept as separate blocks (Synthesis, section Units with kept
+  blocks), and the rest of each unit meets 3 ns at both corners. A path
+  from one kept block through the rest into another is not bounded by
+  these figures. msv_back with kept blocks has an area but its timing
+  step was stopped before any report. msv_ubuild has not been synthesized
+  whole or with kept blocks, and the flattened design has not been
+  synthesized at any build (``make synth-top``). The kept-block areas use
+  the FP operator areas of ``make synth-ops`` (speed script), not rerun
+  with the area script. The msv_cmd and msv_dma figures are for RTL older
+  than the selection, wb_time and stale-read changes.
+* ``make pnr`` and the gate-level check from X in Icarus have not been
+  run.
 * Timing risks seen by reading, not measured: the schedule calculator
   evaluates all five latency functions in one cycle (it met 3 ns with 663 ps
   of slack in the unit synthesis, and a form with constant tables was backed
-  out because Verilator did not finish evaluating them), the D&C lanes have one-cycle
-  32-way selects, and msv_hh drives ``hh_dc_wr_data`` through a 32:1 select
-  of its lanes' outputs.
-* Area is large and unmeasured at the top level. Each D&C lane has 18 FP
-  operators, 10 in msv_dcsec and 8 in msv_dcvec (1,152 over both
-  engines). The reciprocals now run on the dividers, but the adders,
-  multipliers, dividers and square roots of the two units are not shared,
-  although the units are busy together only in the close-pole tree and
-  the origin phase. The lane RAMs of msv_dcvec (131 kbit per engine) are
-  flops.
-* Coverage (90% of lines and branches) is not measured, and formal proofs
-  are not in CI. ``make cmd-formal`` runs the bounded proofs of msv_cmd at
-  K_MAX = 4 (depths 20, 16 and 14). In its last run on a heavily loaded
-  machine the fetch proof (depth 16) and the three cover checks passed,
-  while the jobs proof (depth 20, reached depth 17) and the admit proof
-  (depth 14, reached depth 11) hit the runner's 1,500-second time-out. An
-  undecided proof counts as failed, so both stand as open.
+  out because Verilator did not finish evaluating them), and the D&C lanes
+  have one-cycle 32-way selects. The 32:1 select of ``hh_dc_wr_data`` in
+  msv_hh lies in the rest of the kept-block run, which has +1,921 ps of
+  setup slack at the slow corner.
+* Coverage (90% of lines and branches) is not measured, and the formal
+  proofs are not in CI. ``make cmd-formal`` passes its five bounded proofs
+  (depths 20, 20, 16, 20 and 10) and three cover tasks of msv_cmd at
+  K_MAX = 4 (8 passed, 0 failed, about 6 minutes on the shared machine).
+  No proof is unbounded: ``abc pdr`` decided only one assertion in 420 s,
+  and k-induction was not tried.
+* The bounded proofs of msv_cmd stop short of some events. The schedule
+  proof (``admit sched``) runs to depth 10 and so checks only an admission
+  in cycle 9, the earliest, with no higher head checked, because cycle 9
+  alone takes about two minutes. The stage spacing of a later or second
+  admitted job is not proven. The job table proofs run to depth 20, and
+  the record of a job in a reused slot, about 29 cycles from reset, is not
+  reached.
+* Nine properties of the formal harnesses of msv_cmd have no concurrent
+  assertion in ``rtl/ctrl/msv_cmd_chk.sv``, so they are not checked in
+  simulation (listed in Verification, section Formal proofs of msv_cmd).
+* Eleven findings of the review of the job-slot, export-end and
+  shared-operator rules were wording gaps, now written into the
+  specification, that no test covers yet (Design review, rows marked
+  "None yet").
+* The full tier of the top-level regression has not run on the M_MAX 32,
+  M_MAX 64 and default builds since the fixes of this round, except the
+  default-build error, stall and overrun tests, which pass. On K_MAX 16 it
+  ran on the testbench before the in-order posting (36 of 42 runs passed,
+  the six failures all four-ring streams), without random seeds 6 to 10
+  and 13 to 16. The single-channel stall tests and ``read_interleave``
+  were added to the full tier of K_MAX 16, M_MAX 32 and M_MAX 64 and have
+  not run there.
+* No top-level test posts more descriptors than job slots on several
+  rings with an expected outcome, because that outcome depends on retire
+  times. The job slots are exercised by the one-ring streams (``random``
+  with ``+RINGS=1``, 12 and 24 jobs), ``s3_late_rows`` and the msv_cmd
+  unit test.
+* ``make tb-lint`` (Verible lint of the testbench, outside CI) stops on
+  syntax that Verible does not parse in ``dv/tb/msv_tb_tests_errors.svh``.
 * ``make elab`` flattens only the K_MAX = 8 and 16 builds. The three
   K_MAX = 32 builds (default, M_MAX = 32 and 64) are checked module by
   module, so a loop that crosses units and exists only at K_MAX = 32
@@ -157,18 +187,26 @@ Not built or not run
 * A counter increment in the same cycle as its clear is covered by the
   msv_cmd unit test, not at the top level, because that cycle cannot be
   seen at the ports.
-* ``msv_cmd_jobs.sv`` (661 lines) is past the house split size of about
+* ``msv_cmd_jobs.sv`` (686 lines) is past the house split size of about
   600 lines of logic.
+
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 31 deliberate test bugs. One row
-left the table when the D&C phase change rewrote its line, and a later draw
-added two. ``make mutants`` runs them all in CI. The results below are the
-last ones recorded for each row. In this landing the rows of msv_cmd and
-msv_dma were rerun after their tests changed (M01 to M04 killed before the
-landing closed), and M22 follows its line into ``msv_dcvec_ram.sv``, where
-the lane split moved it.
+The table ``dv/mutants/mutants.tsv`` holds 31 deliberate test bugs, each
+applied to a copy of the RTL. ``make mutants`` runs them all in CI, each
+against the narrowest test that kills it (``dma-k8`` for the msv_dma rows,
+``back-k8`` for the msv_back rows but M18, ``dc-k8-sizes`` for M26 and
+M29). The line numbers of the msv_cmd_fetch rows follow the edits of this
+round, and the runner also finds a row by its text when that text occurs
+once in the file.
+
+The last whole run of ``.ci/run`` gave these results on the tree before
+the stale-read fix of msv_cmd_fetch. M01 was reported as a failed row
+because an edit above it had moved its line and its text occurs more than
+once in the file, so the runner could not find it. Its line number is now
+corrected in the table, and M01 was run again on the final tree
+(``run_mutants.py --ids M01``, result below).
 
 .. list-table::
    :header-rows: 1
@@ -176,17 +214,18 @@ the lane split moved it.
 
    * - Result
      - Rows
-   * - Killed (28)
-     - M01, M02, M03, M04, M05, M06, M07, M09, M10, M11, M12, M13, M14, M15,
-       M16, M19, M20, M21, M23, M24, M25, M26, M27, M28, M29, M30, M31, M32
-       (M02 by the cmd-test case ``window 0``, M03 by ``what-if lead``)
+   * - Killed (29)
+     - M01, M02, M03, M04, M05, M06, M07, M08, M09, M10, M11, M12, M13, M14,
+       M15, M16, M19, M20, M21, M23, M24, M25, M26, M27, M28, M29, M30, M31,
+       M32 (M08 by ``dma-k8``, which checks that every request port is ready
+       and nothing is written after a reset without a request)
    * - Equivalent, waived (1)
      - M18 (reason in ``dv/mutants/waivers.txt``)
-   * - Surviving, test still missing (2)
-     - M08 (record slot full out of reset, whose new check fails on
-       the mutated default build but whose runner rerun timed out), M22
-       (extra Q RAM reads in the merge multiply, not seen by any group of
-       the K_MAX = 8 D&C test and not run on the default build); reasons in
-       ``dv/mutants/known_survivors.txt``
+   * - Surviving, test still missing (1)
+     - M22 (extra Q RAM reads in the merge multiply, not seen by any group
+       of the K_MAX = 8 D&C test). By reading, the extra reads change only
+       a held read word that nothing takes, but that argument rests on the
+       phase order of the whole msv_dc_engine, and no equivalence proof was
+       tried. Reason in ``dv/mutants/known_survivors.txt``.
 
 A surviving row that is not listed fails ``make mutants``.
