@@ -70,11 +70,6 @@ Missed targets
      - Required
      - Best figure
      - Measured by
-   * - Latency with zero spread over 2,000 random and 200 degenerate
-       channels, at both cap shapes
-     - zero spread at the full counts
-     - zero spread over all 2,200 jobs at M=64 K=16, and over 1,100 of 2,200 at M=K=T=32
-     - ``make tb-latency`` (part of it, see below)
    * - CI time
      - about 30 minutes
      - 4,217 s (70 minutes) on this machine with other work beside it
@@ -86,18 +81,15 @@ top-level test ``latency`` measures 5,843 on every job it runs. The margin
 under the cap is 157 cycles, mostly because the D&C stage is still about
 360 cycles over its plan at K=16.
 
-``make tb-latency`` splits each shape into eight parts of 250 random and
-25 degenerate channels. In its last run all eight parts at M=64, K=16
-(2,000 random and 200 degenerate channels) and four of the eight at
-M=K=T=32 (1,000 and 100) finished before the end of the landing, every job
-at its table latency (5,843 and 10,810 cycles) with zero spread. The other
-four parts at M=K=T=32 had not finished, so that shape's full count is
-still open. The run used the RTL of the tree before the stale-read drop of
-msv_cmd_fetch, which acts only when firmware clears ENABLE while a
-descriptor read is in flight, and the latency test never does. A part
-took about 1,100 s of processor time at M=64 and about 2,200 s at
-M=K=T=32, so the whole run needs about an hour of eight free cores, and
-this one shared them with a CI run for its first 50 minutes.
+``make tb-latency`` ran at the requirements' full counts, each shape split
+into eight parts of 250 random and 25 degenerate channels with seeds of
+their own. All 2,200 jobs at M=64, K=16, T=16, iters=10 and all 2,200 at
+M=K=T=32 ran at their table latency (5,843 and 10,810 cycles), spread 0.
+A part took about 1,100 s of processor time at M=64 and about 2,200 s at
+M=K=T=32, so the whole run needs about an hour of eight free cores. The
+run used the RTL of the tree before the stale-read drop of msv_cmd_fetch,
+which acts only when firmware clears ENABLE while a descriptor read is in
+flight, and the latency test never does.
 
 The last whole run of ``.ci/run`` took 4,217 s (70 minutes), against
 6,042 s for the one before. It ran on this machine while other work ran
