@@ -227,13 +227,17 @@ module msv_cmd_fetch
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         logic [SLOT_DIST_W-1:0] distance;
+        logic landing;
+        logic slot_pending;
         distance = head_desc_q[r].slot_id - time_slot_low;
+        landing = dma_cmd_desc_rsp_valid && (rsp_ring == RING_W'(r));
+        slot_pending = head_desc_q[r].slot_rel && !head_known_q[r] && !head_past_q[r];
         unique case (head_state_q[r])
           HEAD_EMPTY: begin
             if (grant[r]) head_state_q[r] <= HEAD_FETCH;
           end
           HEAD_FETCH: begin
-            if (dma_cmd_desc_rsp_valid && (rsp_ring == RING_W'(r))) begin
+            if (landing) begin
               head_state_q[r] <= rsp_ok ? HEAD_FULL : HEAD_EMPTY;
               head_known_q[r] <= !dma_cmd_desc_rsp.desc.slot_rel;
               head_past_q[r]  <= 1'b0;
@@ -249,7 +253,7 @@ module msv_cmd_fetch
               head_state_q[r] <= HEAD_EMPTY;
               head_known_q[r] <= 1'b0;
               head_past_q[r]  <= 1'b0;
-            end else if (head_desc_q[r].slot_rel && !head_known_q[r] && !head_past_q[r]) begin
+            end else if (slot_pending) begin
               if (distance == '0) head_known_q[r] <= 1'b1;
               else if (distance[SLOT_DIST_W-1]) head_past_q[r] <= 1'b1;
             end
@@ -262,9 +266,8 @@ module msv_cmd_fetch
         head_eligible_q[r] <= (head_state_q[r] == HEAD_FULL) && head_known_q[r] && cycle_ge(
             horizon_q, head_release_q[r]
         );
-        head_changed_q[r] <= ((head_state_q[r] == HEAD_FETCH) && dma_cmd_desc_rsp_valid
-            && (rsp_ring == RING_W'(r))) || ((head_state_q[r] == HEAD_FULL) && !head_known_q[r]
-            && head_desc_q[r].slot_rel && !head_past_q[r] && (distance == '0));
+        head_changed_q[r] <= ((head_state_q[r] == HEAD_FETCH) && landing)
+            || ((head_state_q[r] == HEAD_FULL) && slot_pending && (distance == '0));
       end
     end
   end
