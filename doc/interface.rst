@@ -611,10 +611,13 @@ Admission
   An admitted job reserves every stage and engine up to its scheduled
   finish there, its granules, and each export bank it requests from the
   producer's start to the producer's finish plus the drain bound
-  ``D = 112 × ⌈B/16⌉ + WRITE_ALLOW``, where B is the export's beat count.
-  SIGMA and V share one bank, so its B is the sum of the beat counts of
-  the two that the job requests, rounded up once (T = 13 and K = 16 give
-  4 + 52 = 56 beats and D = 448 + WRITE_ALLOW).
+  ``D = 112 × N + WRITE_ALLOW``, where N is the number of write bursts
+  that the write port forms for the export (section Exports). A burst
+  waits for at most one burst of each of the five other export banks and
+  one record, so 112 cycles cover seven bursts of up to 16 beats. SIGMA and V
+  share one bank, so its N counts the bursts of both that the job
+  requests (T = 13 and K = 16 with a 4 KB-aligned ``sv_addr`` give one Σ
+  burst and 13 V bursts, N = 14 and D = 1,568 + WRITE_ALLOW).
   Reservations are kept on an internal cycle counter, not on the
   timebase.
 
@@ -673,11 +676,32 @@ The write port cuts every export into segments and a burst never runs
 past the end of a segment, past a 4 KB boundary or beyond 16 beats. The
 Gram matrix is one segment. SIGMA is one segment and every V column is
 another. For U every column is a segment, and the int16 shifts are one
-more ahead of the columns. Note that the drain bound counts ⌈B/16⌉ turns
-of the write port, which is fewer than the bursts of an export with short
-V or U columns or with a 4 KB crossing. Such an export can overrun under
-heavy write traffic although memory answers within WRITE_ALLOW, as
-listed in Known issues.
+more ahead of the columns. Each burst takes as many beats as it can, so
+a segment of n beats that starts c beats before a 4 KB boundary, with
+c < n, leaves as ⌈c/16⌉ bursts up to the boundary and the rest of it is
+cut the same way from there. A segment that crosses no boundary leaves
+as ⌈n/16⌉ bursts. N in the drain bound is the sum over the segments of
+the export, so it depends on the export's addresses as well as on
+M, K and T. For example:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Export
+     - Segments
+     - N
+   * - GRAM, K = 10, ``gram_addr`` 0x0F00
+     - 14 beats, 8 before 0x1000
+     - 2
+   * - SIGMA and V, K = 16, T = 3, ``sv_addr`` 0
+     - Σ of 1 beat, three V columns of 4 beats
+     - 4
+   * - U FP32, M = 36, T = 16, ``u_addr`` 0, ``u_stride`` 320
+     - 16 columns of 9 beats, column 12 starts 8 beats before 0x1000
+     - 17
+   * - U int16, M = 64, T = 4, ``u_addr`` 0, ``u_stride`` 256
+     - shifts of 1 beat, four columns of 8 beats
+     - 5
 
 .. list-table::
    :header-rows: 1
