@@ -152,7 +152,8 @@ order as AXI requires, and the block relies on it. Read data of the two IDs
 may interleave beat by beat. The block always accepts read data and write
 responses (``axi_rready`` and ``axi_bready`` are high outside reset). Write data of a burst follows its address in
 order, with no interleaving. WSTRB is low for bytes of a beat that lie
-beyond the end of an export (padding is not written). A response other
+beyond the end of a segment of an export (section Exports), so the
+padding after a column is never written. A response other
 than OKAY is a bus error.
 
 Registers
@@ -203,7 +204,8 @@ header ``sw/msv_regs.h`` gives the same map.
      - RW
      - 256
      - Write-latency allowance added to every export drain bound, read
-       by each job when its admission check begins
+       by each job when its admission check begins. The bound is formed
+       at full width and never wraps
    * - 0x01C
      - TRUNC_FRAC
      - RW
@@ -634,7 +636,7 @@ Release
 
 Retire
   A job that ran retires when stage 5 has finished it and every requested
-  export has all its write responses. Records are written in admission
+  export has ended (section Exports). Records are written in admission
   order over all rings, each to its own ring's completion ring, and
   CRING_HEAD advances when the record's write response arrives. Software
   that sees the head advance therefore sees the record and the exports.
@@ -644,40 +646,39 @@ Exports
 
 An export is written as soon as its producing stage finishes: the Gram
 matrix after stage 1, Σ and V after stage 4, U after stage 5. The write
-port serves the ready exports and the records round-robin, one burst of at
-most 16 beats at a time, so a small export never waits for the whole of a
-large one. If an export is still being written when its bank's reservation
-ends, because memory was slower than the drain bound, it stops before any
-beat carries data of a newer job (the remaining beats of an issued burst
-are written with WSTRB low) and its record carries WRITE_OVERRUN. An
-export counts as being written until the write response of its last
-burst arrives. WRITE_OVERRUN is therefore also set when every beat has
-reached memory but a write address or a write response of the export came
-after the reservation end, and the flag alone does not tell whether words
-are missing.
+port has one requester per export bank (SIGMA and V together are one) and
+one for the records, and serves the ready ones round-robin, one burst of
+at most 16 beats at a time, so a small export never waits for the whole of
+a large one. The order of the requesters in the round is free. The data
+of a burst follows its address one beat a cycle while ``axi_wready`` is
+high, and at most 16 write bursts are outstanding (address issued and
+response not yet arrived). The drain bound assumes that this limit never
+holds the port up, which is true while memory answers within WRITE_ALLOW
+and WRITE_ALLOW is at most 256 (see Known issues for larger values).
 
 The reservation end F is the cycle in which the next job's producer may
 start on the bank, D cycles after the producer's finish on the internal
 counter. The block takes three cycles to pass a write response on to the
 reservation, so an export whose last write response arrives in cycle
-F − 3 or earlier is complete, and one whose last response arrives later
-carries WRITE_OVERRUN.
-
-An export ends in the cycle the write response of its last burst arrives.
-An export stopped by WRITE_OVERRUN ends at that response or at F,
-whichever is later. An export that was stopped before it issued any burst
+F − 3 or earlier is complete and ends in the cycle of that response.
+Every other export carries WRITE_OVERRUN in its record, whether or not
+its words all reached memory. It stops before any beat carries data of a
+newer job (the remaining beats of a burst whose address was issued are
+written with WSTRB low) and ends at the response of the last burst it
+issued or at F, whichever is later. An export that was stopped before it issued any burst
 therefore ends exactly at F. The end is taken as the timebase sampled in
 that cycle, which is the producer's finish plus D on the timebase unless a
 timebase jump came in between. For example, a Gram export at K = 12
-(20 beats) with WRITE_ALLOW 256 ends 480 cycles after stage 1 finished if
+(20 beats) at a 4 KB-aligned ``gram_addr`` with WRITE_ALLOW 256 ends 480 cycles after stage 1 finished if
 the write port never served it.
 
 The write port cuts every export into segments and a burst never runs
 past the end of a segment, past a 4 KB boundary or beyond 16 beats. The
 Gram matrix is one segment. SIGMA is one segment and every V column is
 another. For U every column is a segment, and the int16 shifts are one
-more ahead of the columns. Each burst takes as many beats as it can, so
-a segment of n beats that starts c beats before a 4 KB boundary, with
+more ahead of the columns. The segments of an export are written in that
+order. Each burst takes as many beats as it can, so a segment of n beats
+that starts c beats before the next 4 KB boundary after its start, with
 c < n, leaves as ⌈c/16⌉ bursts up to the boundary and the rest of it is
 cut the same way from there. A segment that crosses no boundary leaves
 as ⌈n/16⌉ bursts. N in the drain bound is the sum over the segments of
