@@ -653,8 +653,8 @@ a large one. The order of the requesters in the round is free. The data
 of a burst follows its address one beat a cycle while ``axi_wready`` is
 high, and at most 16 write bursts are outstanding (address issued and
 response not yet arrived). The drain bound assumes that this limit never
-holds the port up, which is true while memory answers within WRITE_ALLOW
-and WRITE_ALLOW is at most 256 (see Known issues for larger values).
+holds the port up. It can when write responses take more than about 240
+cycles and the bursts in the port are short, as listed in Known issues.
 
 The reservation end F is the cycle in which the next job's producer may
 start on the bank, D cycles after the producer's finish on the internal
