@@ -10,7 +10,7 @@ endclass
 // Expected exports of one job, taken when the job is posted
 class msv_tb_export_ledger;
   msv_tb_job job;
-  msv_tb_export_unit units[4][$];
+  msv_tb_export_unit entries[4][$];
   int missing[4];
   int missing_in_error[4];
   int wrong;
@@ -38,7 +38,7 @@ class msv_tb_export_ledger;
     unit.addr = addr;
     unit.bytes = bytes;
     unit.value = value;
-    units[kind].push_back(unit);
+    entries[kind].push_back(unit);
   endfunction
 
   // Expected words from the model results that the scoreboard holds after posting
@@ -100,9 +100,9 @@ class msv_tb_export_ledger;
   endfunction
 
   function void fill_marker(msv_tb_axi_memory memory);
-    foreach (units[kind, i]) begin
-      for (int b = 0; b < units[kind][i].bytes; b++) begin
-        memory.write_byte(units[kind][i].addr + b, marker_byte(units[kind][i].addr + b));
+    foreach (entries[kind, i]) begin
+      for (int b = 0; b < entries[kind][i].bytes; b++) begin
+        memory.write_byte(entries[kind][i].addr + b, marker_byte(entries[kind][i].addr + b));
       end
     end
   endfunction
@@ -115,13 +115,13 @@ class msv_tb_export_ledger;
     for (int column = 0; column < job.t; column++) begin
       memory.permit(job.u_addr + longint'(job.u_stride) * column, 8 * job.m, key, 0);
     end
-    foreach (units[3][i]) memory.permit(units[3][i].addr, units[3][i].bytes, key, 1);
+    foreach (entries[3][i]) memory.permit(entries[3][i].addr, entries[3][i].bytes, key, 1);
   endfunction
 
   function void revoke(msv_tb_axi_memory memory);
     int key;
     key = msv_tb_scoreboard::owner_key(job, 3);
-    foreach (units[3][i]) memory.permit(units[3][i].addr, units[3][i].bytes, key, 0);
+    foreach (entries[3][i]) memory.permit(entries[3][i].addr, entries[3][i].bytes, key, 0);
   endfunction
 
   static function bit in_error_burst(msv_tb_axi_memory memory, longint unsigned addr);
@@ -139,15 +139,15 @@ class msv_tb_export_ledger;
     partial = 0;
     first_problem = "";
     wrong_kind = -1;
-    foreach (units[kind]) begin
+    foreach (entries[kind]) begin
       missing[kind] = 0;
       missing_in_error[kind] = 0;
-      foreach (units[kind][i]) begin
+      foreach (entries[kind][i]) begin
         msv_tb_export_unit unit;
         bit [63:0] seen;
         bit [63:0] marker;
         int written;
-        unit = units[kind][i];
+        unit = entries[kind][i];
         written = memory.count_written(unit.addr, unit.bytes);
         seen = '0;
         marker = '0;
@@ -199,7 +199,7 @@ class msv_tb_export_ledger;
 
   function int total_units();
     int count = 0;
-    foreach (units[kind]) count += units[kind].size();
+    foreach (entries[kind]) count += entries[kind].size();
     return count;
   endfunction
 endclass
@@ -285,7 +285,7 @@ class msv_tb_test_errors extends msv_tb_test;
     ledger.audit(env.memory);
     if (job.outcome != OUTCOME_OK) begin
       msv_tb_report::check(ledger.total_missing() == ledger.total_units() && ledger.wrong == 0,
-                           $sformatf("%s: outcome %0d with %0d of %0d export units written; %s",
+                           $sformatf("%s: outcome %0d with %0d of %0d export entries written; %s",
                                      job.describe(), job.outcome,
                                      ledger.total_units() - ledger.total_missing(),
                                      ledger.total_units(), ledger.first_problem));
@@ -294,12 +294,12 @@ class msv_tb_test_errors extends msv_tb_test;
     end
     outside = ledger.total_missing_outside_errors();
     msv_tb_report::check(ledger.wrong == 0 && ledger.partial == 0, $sformatf(
-                         "%s: %0d export units wrong, %0d partly written; %s%s", job.describe(),
+                         "%s: %0d export entries wrong, %0d partly written; %s%s", job.describe(),
                          ledger.wrong, ledger.partial, ledger.first_problem,
                          owner_of_word(ledger)));
     expected = overrun_expected(ledger, outside);
     msv_tb_report::check(expected < 0 || job.flags[FLAG_WRITE_OVERRUN] == expected, $sformatf(
-                         "%s: WRITE_OVERRUN %0d with %0d units missing outside failed bursts, expected %0d",
+                         "%s: WRITE_OVERRUN %0d with %0d entries missing outside failed bursts, expected %0d",
                          job.describe(), job.flags[FLAG_WRITE_OVERRUN], outside, expected));
     if (job.flags[FLAG_WRITE_OVERRUN]) overruns++;
     msv_tb_report::note($sformatf(
@@ -318,8 +318,8 @@ class msv_tb_test_errors extends msv_tb_test;
     index = ledger.wrong_index;
     if (kind < 0) return "";
     foreach (ledgers[i]) begin
-      if (ledgers[i] != ledger && index < ledgers[i].units[kind].size() &&
-          ledgers[i].units[kind][index].value == ledger.wrong_seen)
+      if (ledgers[i] != ledger && index < ledgers[i].entries[kind].size() &&
+          ledgers[i].entries[kind][index].value == ledger.wrong_seen)
         return $sformatf(" (the same word of job %0d)", ledgers[i].job.id);
     end
     return " (no other job of the test has this word there)";
