@@ -42,6 +42,7 @@ class msv_tb_write_burst;
   int beats;
   int beat;
   longint unsigned ready_cycle;
+  longint unsigned last_beat_cycle;
   bit [1:0] resp;
   int owners[$];
 endclass
@@ -76,8 +77,9 @@ class msv_tb_axi_memory;
   int owner[longint unsigned];
   bit [1:0] last_write_resp[longint unsigned];
 
-  // Write completion by owner
+  // Write completion by owner, and the longest wait from a burst's last beat to its response
   longint unsigned owner_last_b_timebase[int];
+  longint unsigned write_response_latency_max;
   int owner_b_count[int];
   bit owner_b_error[int];
 
@@ -660,6 +662,7 @@ class msv_tb_axi_memory;
       burst.beat++;
       if (burst.beat == burst.beats) begin
         void'(write_addresses.pop_front());
+        burst.last_beat_cycle = cycle;
         burst.ready_cycle = cycle +
             longint'($urandom_range(knobs.write_latency_min, knobs.write_latency_max));
         responses.push_back(burst);
@@ -685,6 +688,8 @@ class msv_tb_axi_memory;
     end
     burst = responses.pop_front();
     b_valid_driven = 0;
+    if (cycle - burst.last_beat_cycle > write_response_latency_max)
+      write_response_latency_max = cycle - burst.last_beat_cycle;
     if (burst.resp != RESP_OKAY) log_error(1, burst.addr, burst.beats, burst.resp);
     foreach (burst.owners[i]) begin
       int key;

@@ -55,6 +55,9 @@ class msv_tb_job;
   longint unsigned u_addr;
   longint unsigned gram_addr;
 
+  // WRITE_ALLOW that admission takes for the job, -1 until the schedule admits it
+  longint write_allow = -1;
+
   msv_tb_channel_e channel;
   int h[];
 
@@ -84,6 +87,7 @@ class msv_tb_job;
   int outcome;
   bit [3:0] flags;
   int observed_latency;
+  bit [63:0] record[8];
 
   function new();
     allowed_outcomes = 8'b1 << OUTCOME_OK;
@@ -124,6 +128,10 @@ class msv_tb_job;
   // The int16 format adds one beat of column shifts
   function int u_beats();
     return u_int16 ? 1 + t * ((m + 7) / 8) : t * m_quads();
+  endfunction
+
+  function int u_column_beats();
+    return u_int16 ? (m + 7) / 8 : (m + 3) / 4;
   endfunction
 
   function int u_column_bytes();

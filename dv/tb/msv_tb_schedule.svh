@@ -48,11 +48,60 @@ class msv_tb_schedule;
     return (job.m + granule_rows - 1) / granule_rows;
   endfunction
 
-  function longint drain_bound(int beats);
-    return 112 * ((beats + 15) / 16) + write_allow;
+  // Write bursts of one segment of n beats at addr, in order. A burst stops at a 4 KB
+  // boundary or after 16 beats, so the part before each boundary is cut on its own.
+  static function void segment_bursts(longint unsigned addr, int beats, ref int sizes[$]);
+    while (beats > 0) begin
+      int to_boundary;
+      int taken;
+      to_boundary = int'((4096 - (addr % 4096)) / 32);
+      taken = (to_boundary < beats) ? to_boundary : beats;
+      for (int left = taken; left > 0; left -= 16) sizes.push_back((left < 16) ? left : 16);
+      beats -= taken;
+      addr += 32 * longint'(taken);
+    end
   endfunction
 
-  // Σ and V share one bank, drained as one export of both beat counts
+  // Bursts that the write port forms for one export bank (0 Gram, 1 Σ and V, 2 U)
+  static function void export_burst_sizes(msv_tb_job job, int kind, ref int sizes[$]);
+    sizes.delete();
+    case (kind)
+      0: if (job.out_mask[OUT_GRAM]) segment_bursts(job.gram_addr, job.gram_beats(), sizes);
+      1: begin
+        if (job.out_mask[OUT_SIGMA]) segment_bursts(job.sv_addr, job.sigma_beats(), sizes);
+        if (job.out_mask[OUT_V]) begin
+          for (int column = 0; column < job.t; column++) begin
+            segment_bursts(job.sv_addr + 256 + 32 * job.k_quads() * column, job.k_quads(), sizes);
+          end
+        end
+      end
+      default: begin
+        if (job.out_mask[OUT_U]) begin
+          if (job.u_int16) segment_bursts(job.u_addr, 1, sizes);
+          for (int column = 0; column < job.t; column++) begin
+            segment_bursts(job.u_column_addr(column), job.u_column_beats(), sizes);
+          end
+        end
+      end
+    endcase
+  endfunction
+
+  static function int export_bursts(msv_tb_job job, int kind);
+    int sizes[$];
+    export_burst_sizes(job, kind, sizes);
+    return sizes.size();
+  endfunction
+
+  function longint drain_bound(msv_tb_job job, int kind);
+    return 112 * export_bursts(job, kind) + write_allow;
+  endfunction
+
+  // The bound as admission took it, with the WRITE_ALLOW that the job read at its check
+  function longint admitted_drain_bound(msv_tb_job job, int kind);
+    return 112 * export_bursts(job, kind) + ((job.write_allow >= 0) ? job.write_allow : write_allow);
+  endfunction
+
+  // Σ and V share one bank, so their beats are counted together
   function int export_beats(msv_tb_job job, int kind);
     case (kind)
       0: return job.gram_beats();
@@ -143,7 +192,7 @@ class msv_tb_schedule;
         int stage;
         stage = producer_stage(kind);
         bank_end = release_time + stage_offset(job, stage) + stage_latency(job, stage) +
-            drain_bound(export_beats(job, kind));
+            drain_bound(job, kind);
         if (bank_end > hold_end) hold_end = bank_end;
       end
     end
@@ -180,9 +229,10 @@ class msv_tb_schedule;
         int stage;
         stage = producer_stage(kind);
         bank_free[kind][bank] = release_time + stage_offset(job, stage) +
-            stage_latency(job, stage) + drain_bound(export_beats(job, kind));
+            stage_latency(job, stage) + drain_bound(job, kind);
       end
     end
+    job.write_allow = write_allow;
     admitted++;
   endfunction
 endclass

@@ -380,8 +380,7 @@ class msv_tb_scoreboard;
       if (!schedule.wants_export(job, bank)) continue;
       stage = msv_tb_schedule::producer_stage(bank);
       reservation_end = start_time + msv_tb_schedule::stage_offset(job, stage) +
-          msv_tb_schedule::stage_latency(job, stage) +
-          schedule.drain_bound(schedule.export_beats(job, bank));
+          msv_tb_schedule::stage_latency(job, stage) + schedule.admitted_drain_bound(job, bank);
       any = 0;
       response = 0;
       for (int kind = 0; kind < 4; kind++) begin
@@ -496,6 +495,7 @@ class msv_tb_scoreboard;
       end
     end
     job.done = 1;
+    job.record = words;
     outcome = int'(words[0][43:40]);
     flags = words[0][51:48];
     start_time = words[1];

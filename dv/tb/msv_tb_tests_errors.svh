@@ -214,7 +214,8 @@ class msv_tb_test_errors extends msv_tb_test;
     super.new(env);
   endfunction
 
-  // An int16 U starts its columns 32 bytes in, so it gets a region of its own
+  // An int16 U starts its columns 32 bytes in, so it gets a region of its own. The drain
+  // bound counts the bursts at the export's addresses, so this comes before placement.
   function void place_u_int16(msv_tb_job job);
     if (!job.u_int16 || relocated.exists(job)) return;
     job.u_addr = env.firmware.allocate(longint'(job.u_stride) * job.t + 32);
@@ -368,8 +369,7 @@ class msv_tb_test_errors extends msv_tb_test;
     int stage;
     stage = msv_tb_schedule::producer_stage(kind);
     return longint'(job.release_time) + msv_tb_schedule::stage_offset(job, stage) +
-        msv_tb_schedule::stage_latency(job, stage) +
-        env.schedule.drain_bound(env.schedule.export_beats(job, kind));
+        msv_tb_schedule::stage_latency(job, stage) + env.schedule.admitted_drain_bound(job, kind);
   endfunction
 
   function longint producer_start(msv_tb_job job, int kind);
@@ -407,6 +407,7 @@ class msv_tb_test_overrun extends msv_tb_test_errors;
         ((msv_pkg::K_MAX < m) ? msv_pkg::K_MAX : m);
     job = env.fixed_job(m, k, k, 1, (kind == 0) ? 4'b1000 : (kind == 1) ? 4'b0011 : 4'b0100);
     job.u_int16 = u_int16;
+    place_u_int16(job);
     job.allowed_flags = 4'b0101;
     return job;
   endfunction
@@ -434,7 +435,7 @@ class msv_tb_test_overrun extends msv_tb_test_errors;
       gap = (releases[i+2] + msv_tb_schedule::stage_offset(jobs[i+2], stage)) -
           (releases[i] + msv_tb_schedule::stage_offset(jobs[i], stage) +
            msv_tb_schedule::stage_latency(jobs[i], stage)) -
-          scratch.drain_bound(scratch.export_beats(jobs[i], bank_kind()));
+          scratch.drain_bound(jobs[i], bank_kind());
       if (gap > needed) needed = gap;
     end
     return int'(needed);
@@ -455,10 +456,12 @@ class msv_tb_test_overrun extends msv_tb_test_errors;
     env.apb.write(REG_WRITE_ALLOW, write_allow);
     beats = env.schedule.export_beats(jobs[0], bank_kind());
     env.memory.knobs.w_beat_gap =
-        int'((2 * env.schedule.drain_bound(beats) + beats - 1) / beats);
-    msv_tb_report::note($sformatf("%s export of %0d beats: WRITE_ALLOW %0d, drain bound %0d, %0d idle cycles after every write beat",
-                                  msv_tb_scoreboard::export_name(kind), beats, write_allow,
-                                  env.schedule.drain_bound(beats), env.memory.knobs.w_beat_gap));
+        int'((2 * env.schedule.drain_bound(jobs[0], bank_kind()) + beats - 1) / beats);
+    msv_tb_report::note($sformatf("%s export of %0d beats in %0d bursts: WRITE_ALLOW %0d, drain bound %0d, %0d idle cycles after every write beat",
+                                  msv_tb_scoreboard::export_name(kind), beats,
+                                  msv_tb_schedule::export_bursts(jobs[0], bank_kind()), write_allow,
+                                  env.schedule.drain_bound(jobs[0], bank_kind()),
+                                  env.memory.knobs.w_beat_gap));
     env.schedule.clear();
     place_earliest(jobs, not_before);
     post_tracked(jobs);
@@ -519,6 +522,7 @@ class msv_tb_test_stall extends msv_tb_test_errors;
                           $urandom_range(1, 4), ($urandom_range(0, 1) != 0) ? 4'hf :
                           4'($urandom_range(1, 15)));
       job.u_int16 = $urandom_range(0, 1);
+      place_u_int16(job);
       job.allowed_flags = 4'b0101;
       jobs.push_back(job);
     end
@@ -768,6 +772,6 @@ function automatic msv_tb_test create_error_test(string name, msv_tb_env env);
       read_interleave = new(env);
       return read_interleave;
     end
-    default: return null;
+    default: return create_drain_test(name, env);
   endcase
 endfunction

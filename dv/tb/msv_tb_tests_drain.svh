@@ -1,0 +1,552 @@
+// Export drain bound tests: write-port contention, 4 KB cuts, and the end of a stopped export
+
+// One export that holds the write port, from the cycle its producer finishes
+class msv_tb_drain_writer;
+  string name;
+  longint ready;
+  int sizes[$];
+endclass
+
+// Design review R2-2 and R2-3: an export of short segments or with a 4 KB cut, while a
+// long U export of another job holds 16-beat bursts ready. Memory answers every write
+// within WRITE_ALLOW and takes one write beat a cycle, so the drain bound must hold and
+// every export must complete without WRITE_OVERRUN.
+//
+// The writer's U export becomes ready no later than the victim's producer finish Tv, and
+// the port serves ready exports round-robin, so each writer burst still waiting at Tv is
+// sent between two victim bursts until the victim's N bursts are out. The victim's last
+// beat is then no earlier than Tv + W - 1, with W the victim's beats plus those writer
+// bursts, and its response no earlier than Tv + W + WRITE_ALLOW - 11 with the memory
+// latency below. The rule D = 112 x ceil(B/16) + WRITE_ALLOW of the old specification
+// ends the reservation at Tv + D and flags a response after Tv + D - 3, so the old rule
+// must give WRITE_OVERRUN when W > 112 x ceil(B/16) + 8.
+//
+// For example, sv_t7 is SIGMA and V at K = 8, T = 7 against M = 128, K = 8, T = 8 U: the
+// victim has 16 beats in 8 bursts (one old turn), the writer's 16 bursts all wait at Tv,
+// and W = 16 + 7 x 16 = 128 > 120. The other shapes reach fewer cycles, because no
+// schedule makes more than one long U and one Gram export ready at once. The test reports
+// the margin and the observed response against the old reservation end.
+class msv_tb_test_drain extends msv_tb_test;
+  string shape;
+  int unsigned allow = 64;
+  bit must_prove;
+
+  function new(msv_tb_env env, string shape);
+    super.new(env);
+    this.shape = shape;
+    must_prove = (shape == "sv_t7");
+  endfunction
+
+  // Responses come 10 to 4 cycles inside WRITE_ALLOW (the model adds one cycle)
+  task setup();
+    env.write_allow = allow;
+    env.memory.knobs.write_latency_min = allow - 11;
+    env.memory.knobs.write_latency_max = allow - 5;
+  endtask
+
+  function longint unsigned page(longint unsigned size);
+    return env.firmware.allocate(size, 4096);
+  endfunction
+
+  function int victim_bank();
+    return (shape == "gram_4k") ? 0 : (shape == "u_m36") ? 2 : 1;
+  endfunction
+
+  function msv_tb_job make_victim();
+    msv_tb_job job;
+    int k;
+    case (shape)
+      "sv_t7": begin
+        job = env.fixed_job(16, build_k(8), 7, 1, 4'b0011);
+        job.sv_addr = page(256 + 32 * job.k_quads() * job.t);
+      end
+      "sv_t3": begin
+        job = env.fixed_job(16, build_k(16), 3, 1, 4'b0011);
+        job.sv_addr = page(256 + 32 * job.k_quads() * job.t);
+      end
+      "gram_4k": begin
+        k = (msv_pkg::K_MAX >= 10) ? 10 : 8;
+        job = env.fixed_job(16, k, 1, 1, 4'b1000);
+        job.gram_addr = page(8192) + 'h0f00;
+      end
+      default: begin
+        msv_tb_report::check(msv_pkg::K_MAX >= 16 && msv_pkg::M_MAX >= 64,
+                             "u_m36 needs a build with K_MAX 16 and M_MAX 64 or larger");
+        job = env.fixed_job(36, build_k(16), build_k(16), 1, 4'b0100);
+        job.u_stride = 320;
+        job.u_addr = page(320 * job.t);
+      end
+    endcase
+    return job;
+  endfunction
+
+  // U only, with 4 KB-aligned columns, so every burst has 16 beats
+  function msv_tb_job make_writer(int k, int t, bit placed);
+    msv_tb_job job;
+    if (placed) begin
+      job = env.fixed_job(msv_pkg::M_MAX, k, t, 1, 4'b0100);
+    end else begin
+      job = new();
+      job.m = msv_pkg::M_MAX;
+      job.k = k;
+      job.t = t;
+      job.iters = 1;
+      job.out_mask = 4'b0100;
+    end
+    job.u_stride = 8 * job.m;
+    job.u_addr = placed ? page(longint'(job.u_stride) * t) : 0;
+    return job;
+  endfunction
+
+  static function longint producer_finish(msv_tb_job job, int bank);
+    int stage;
+    stage = msv_tb_schedule::producer_stage(bank);
+    return longint'(job.release_time) + msv_tb_schedule::stage_offset(job, stage) +
+        msv_tb_schedule::stage_latency(job, stage);
+  endfunction
+
+  // Release of the victim: a Gram victim finishes stage 1 as the writer finishes stage 5,
+  // the others go at their earliest release after the writer
+  function longint victim_release(msv_tb_schedule state, msv_tb_job writer, msv_tb_job victim,
+                                  longint writer_release);
+    longint target;
+    target = writer_release;
+    if (victim_bank() == 0) begin
+      target = writer_release + msv_tb_schedule::total_latency(writer) -
+          msv_tb_schedule::stage_latency(victim, 1);
+    end
+    return state.earliest_release(victim, target);
+  endfunction
+
+  // Beats that must pass on the write port from Tv until the victim's last beat
+  function int window_beats(msv_tb_job victim, msv_tb_drain_writer writers[$], longint tv);
+    int victim_sizes[$];
+    int beats;
+    msv_tb_schedule::export_burst_sizes(victim, victim_bank(), victim_sizes);
+    beats = 0;
+    foreach (victim_sizes[i]) beats += victim_sizes[i];
+    foreach (writers[w]) begin
+      longint start;
+      int counted;
+      if (writers[w].ready > tv) continue;
+      start = writers[w].ready;
+      counted = 0;
+      foreach (writers[w].sizes[i]) begin
+        if (start >= tv && counted < victim_sizes.size() - 1) begin
+          beats += writers[w].sizes[i];
+          counted++;
+        end
+        start += writers[w].sizes[i];
+      end
+    end
+    return beats;
+  endfunction
+
+  function msv_tb_drain_writer writer_of(string name, msv_tb_job job, int bank, longint ready);
+    msv_tb_drain_writer writer;
+    writer = new();
+    writer.name = name;
+    writer.ready = ready;
+    msv_tb_schedule::export_burst_sizes(job, bank, writer.sizes);
+    return writer;
+  endfunction
+
+  task body();
+    msv_tb_job victim;
+    msv_tb_job writer;
+    msv_tb_job gram_job;
+    msv_tb_job jobs[$];
+    msv_tb_drain_writer writers[$];
+    longint not_before;
+    longint tv;
+    longint release_time;
+    int k_options[$];
+    int best_k;
+    int best_t;
+    int best_window;
+    int window;
+    int beats;
+    int old_turns;
+    longint old_bound;
+    longint new_bound;
+    longint last_response;
+    bit answered;
+    string verdict;
+
+    victim = make_victim();
+    not_before = longint'(env.now() + env.earliest_lead() + 500);
+
+    // Writer shape that leaves the most U bursts waiting at Tv
+    k_options = {4, 8, 16, 32};
+    best_window = -1;
+    best_k = 0;
+    best_t = 0;
+    foreach (k_options[i]) begin
+      if (k_options[i] > msv_pkg::K_MAX) continue;
+      for (int t = 1; t <= k_options[i]; t++) begin
+        msv_tb_schedule state;
+        msv_tb_job trial;
+        longint trial_release;
+        state = env.schedule.copy();
+        trial = make_writer(k_options[i], t, 0);
+        trial_release = state.earliest_release(trial, not_before);
+        state.admit(trial, trial_release);
+        trial.release_time = trial_release;
+        victim.release_time = victim_release(state, trial, victim, trial_release);
+        writers.delete();
+        writers.push_back(writer_of("trial", trial, 2, trial_release +
+                                    msv_tb_schedule::total_latency(trial)));
+        window = window_beats(victim, writers, producer_finish(victim, victim_bank()));
+        if (window > best_window) begin
+          best_window = window;
+          best_k = k_options[i];
+          best_t = t;
+        end
+      end
+    end
+
+    // The jobs as found, and a Gram export that becomes ready at Tv where it fits
+    writer = make_writer(best_k, best_t, 1);
+    jobs.push_back(writer);
+    place_earliest(jobs, not_before);
+    release_time = victim_release(env.schedule, writer, victim, longint'(writer.release_time));
+    env.set_release(victim, release_time);
+    env.schedule.admit(victim, release_time);
+    jobs.push_back(victim);
+    tv = producer_finish(victim, victim_bank());
+    writers.delete();
+    writers.push_back(writer_of("writer U", writer, 2, producer_finish(writer, 2)));
+    if (victim_bank() != 0) begin
+      gram_job = env.fixed_job(16, build_k(16), 1, 1, 4'b1000);
+      gram_job.gram_addr = page(8 * gram_job.k * (gram_job.k + 1) / 2);
+      release_time = tv - msv_tb_schedule::stage_latency(gram_job, 1);
+      if (env.schedule.admissible(gram_job, release_time)) begin
+        env.set_release(gram_job, release_time);
+        env.schedule.admit(gram_job, release_time);
+        jobs.push_back(gram_job);
+        writers.push_back(writer_of("Gram", gram_job, 0, tv));
+      end else begin
+        msv_tb_report::note("no Gram export fits at Tv, the writer's U alone contends");
+      end
+    end
+    window = window_beats(victim, writers, tv);
+
+    beats = env.schedule.export_beats(victim, victim_bank());
+    old_turns = (beats + 15) / 16;
+    old_bound = 112 * old_turns + allow;
+    new_bound = env.schedule.admitted_drain_bound(victim, victim_bank());
+    msv_tb_report::note($sformatf(
+                        "%s: %s, %0d beats in %0d bursts, old bound %0d, new bound %0d; writer %s, Tv %0d, window at least %0d beats",
+                        shape, victim.describe(), beats,
+                        msv_tb_schedule::export_bursts(victim, victim_bank()), old_bound,
+                        new_bound, writer.describe(), tv, window));
+    if (must_prove) begin
+      msv_tb_report::check(window > 112 * old_turns + 8, $sformatf(
+                           "%s: a window of %0d beats does not force the old bound over",
+                           shape, window));
+    end
+
+    env.firmware.post(jobs);
+    env.wait_records(last_finish(jobs) - env.now() + 30_000);
+
+    // The scoreboard checks every record and export; here the victim's end against both rules
+    msv_tb_report::check(victim.done && victim.outcome == OUTCOME_OK &&
+                         !victim.flags[FLAG_WRITE_OVERRUN], $sformatf(
+                         "%s: %s done %0d outcome %0d flags %04b, expected complete exports",
+                         shape, victim.describe(), victim.done, victim.outcome, victim.flags));
+    msv_tb_report::check(env.memory.write_response_latency_max <= allow, $sformatf(
+                         "%s: a write response came %0d cycles after its last beat, beyond WRITE_ALLOW %0d",
+                         shape, env.memory.write_response_latency_max, allow));
+    last_response = 0;
+    answered = 0;
+    for (int kind = 0; kind < 4; kind++) begin
+      int key;
+      if (((kind == 0) ? 0 : (kind == 3) ? 2 : 1) != victim_bank()) continue;
+      if (!victim.out_mask[msv_tb_scoreboard::export_bit(kind)]) continue;
+      key = msv_tb_scoreboard::owner_key(victim, kind);
+      if (!env.memory.owner_b_count.exists(key)) continue;
+      answered = 1;
+      if (longint'(env.memory.owner_last_b_timebase[key]) > last_response)
+        last_response = longint'(env.memory.owner_last_b_timebase[key]);
+    end
+    msv_tb_report::check(answered, $sformatf("%s: no write response of the victim", shape));
+    verdict = (last_response > tv + old_bound - 3) ? "after" : "inside";
+    msv_tb_report::note($sformatf(
+                        "%s: last victim response at Tv + %0d, %s the old reservation end Tv + %0d less 3, new end Tv + %0d",
+                        shape, last_response - tv, verdict, old_bound, new_bound));
+    if (window > 112 * old_turns + 8) begin
+      msv_tb_report::check(last_response > tv + old_bound - 3, $sformatf(
+                           "%s: last response at Tv + %0d, before the lower bound Tv + %0d",
+                           shape, last_response - tv, window + allow - 11));
+    end
+  endtask
+endclass
+
+// Design review R2-4: a timebase jump between a Gram export's producer finish and the end of
+// its reservation, with the write channel held until after that end. The export stops, and
+// wb_time is the timebase sampled when it ends: at its last write response when it issued a
+// burst, at the reservation end otherwise.
+class msv_tb_test_drain_jump extends msv_tb_test;
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task round(longint signed delta);
+    msv_tb_job job;
+    msv_tb_job jobs[$];
+    longint unsigned gram_finish;
+    longint unsigned reservation_end;
+    longint unsigned expected;
+    longint drain;
+    int key;
+    job = env.fixed_job(16, build_k(4), 1, 1, 4'b1000);
+    job.allowed_flags = 4'b1101;
+    job.check_latency = 0;
+    jobs.push_back(job);
+    env.schedule.clear();
+    place_earliest(jobs, env.now() + env.earliest_lead() + 200);
+    drain = env.schedule.admitted_drain_bound(job, 0);
+    gram_finish = job.release_time + msv_sched_pkg::lat_gram(job.m, job.k);
+    env.time_generator.schedule_jump(gram_finish + drain / 2, delta);
+    env.firmware.post(jobs);
+
+    env.time_generator.wait_until(job.release_time);
+    env.memory.knobs.w_ready_percent = 0;
+    env.time_generator.wait_until(gram_finish);
+    repeat (drain + 150) @(env.sys.cb);
+    env.memory.knobs.w_ready_percent = 100;
+    env.wait_records(40_000);
+
+    // The reservation end is drain cycles after the finish on the internal counter
+    reservation_end = gram_finish + drain + delta;
+    key = msv_tb_scoreboard::owner_key(job, 0);
+    if (env.memory.owner_b_count.exists(key)) begin
+      expected = env.memory.owner_last_b_timebase[key];
+      msv_tb_report::check(expected > reservation_end, $sformatf(
+                           "jump %0d: Gram response at %0d, not after the reservation end %0d",
+                           delta, expected, reservation_end));
+    end else begin
+      expected = reservation_end;
+    end
+    msv_tb_report::check(job.done && job.outcome == OUTCOME_OK &&
+                         job.flags[FLAG_WRITE_OVERRUN] && job.flags[FLAG_TIMEBASE_JUMP],
+                         $sformatf("jump %0d: %s outcome %0d flags %04b, expected WRITE_OVERRUN and TIMEBASE_JUMP",
+                                   delta, job.describe(), job.outcome, job.flags));
+    msv_tb_report::check(job.record[3] == expected, $sformatf(
+                         "jump %0d: wb_time %0d, expected %0d (%s)", delta, job.record[3],
+                         expected, env.memory.owner_b_count.exists(key) ?
+                         "last write response" : "reservation end"));
+    msv_tb_report::check(job.record[2] == job.release_time + msv_tb_schedule::total_latency(job) +
+                         delta, $sformatf("jump %0d: finish_time %0d, expected %0d", delta,
+                         job.record[2], job.release_time + msv_tb_schedule::total_latency(job) +
+                         delta));
+  endtask
+
+  task body();
+    round(5000);
+    round(-3000);
+  endtask
+endclass
+
+// Design review R2-6: a Gram export stopped by WRITE_OVERRUN. The write channel is held from
+// the release until 150 cycles after the reservation end, and the job two later takes the
+// bank with a Gram export of its own from that end (WRITE_ALLOW 2,000 makes the bank the
+// binding rule), so the stopped export cannot finish with its own data. Its end alone decides
+// DEADLINE_MISS: a deadline 1,500 cycles after the reservation end gives WRITE_OVERRUN
+// without DEADLINE_MISS, one 50 cycles after it is passed when the export ends at a late
+// response.
+class msv_tb_test_overrun_deadline extends msv_tb_test;
+  localparam int unsigned ALLOW = 2000;
+
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task setup();
+    env.write_allow = ALLOW;
+  endtask
+
+  task round(int margin);
+    msv_tb_job job;
+    msv_tb_job spacer;
+    msv_tb_job newer;
+    msv_tb_job jobs[$];
+    longint unsigned gram_finish;
+    longint unsigned reservation_end;
+    longint unsigned deadline_time;
+    longint unsigned expected;
+    longint drain;
+    string binding;
+    int key;
+    int written;
+    int total;
+    job = env.fixed_job(16, build_k(16), 1, 1, 4'b1000);
+    job.allowed_flags = 4'b0101;
+    spacer = env.fixed_job(16, build_k(4), 1, 1, 4'b0000);
+    newer = env.fixed_job(16, build_k(16), 1, 1, 4'b1000);
+    env.schedule.clear();
+    jobs.push_back(job);
+    jobs.push_back(spacer);
+    place_earliest(jobs, env.now() + env.earliest_lead() + 200);
+    drain = env.schedule.admitted_drain_bound(job, 0);
+    gram_finish = job.release_time + msv_sched_pkg::lat_gram(job.m, job.k);
+    reservation_end = gram_finish + drain;
+    binding = env.schedule.binding(newer, reservation_end);
+    msv_tb_report::check(env.schedule.admissible(newer, reservation_end) &&
+                         binding == $sformatf(" export 0 bank %0d", env.schedule.admitted % 2),
+                         $sformatf("deadline margin %0d: newer job at %0d bound by%s", margin,
+                                   reservation_end, binding));
+    env.set_release(newer, reservation_end);
+    env.schedule.admit(newer, reservation_end);
+    jobs.push_back(newer);
+    job.deadline = int'(reservation_end + margin - job.release_time);
+    deadline_time = job.release_time + job.deadline;
+    env.firmware.post(jobs);
+
+    env.time_generator.wait_until(job.release_time);
+    env.memory.knobs.w_ready_percent = 0;
+    env.time_generator.wait_until(reservation_end + 150);
+    env.memory.knobs.w_ready_percent = 100;
+    env.wait_records(last_finish(jobs) - env.now() + 20_000);
+
+    key = msv_tb_scoreboard::owner_key(job, 0);
+    expected = env.memory.owner_b_count.exists(key) ? env.memory.owner_last_b_timebase[key] :
+        reservation_end;
+    total = 8 * job.k * (job.k + 1) / 2;
+    written = env.memory.count_written(job.gram_addr, total);
+    msv_tb_report::check(job.done && job.outcome == OUTCOME_OK && job.flags[FLAG_WRITE_OVERRUN],
+                         $sformatf("deadline margin %0d: %s outcome %0d flags %04b, expected WRITE_OVERRUN",
+                                   margin, job.describe(), job.outcome, job.flags));
+    msv_tb_report::check(job.record[3] == expected, $sformatf(
+                         "deadline margin %0d: wb_time %0d, expected the export end %0d",
+                         margin, job.record[3], expected));
+    msv_tb_report::check(job.flags[FLAG_DEADLINE_MISS] == (expected > deadline_time), $sformatf(
+                         "deadline margin %0d: DEADLINE_MISS %0d, export end %0d, deadline_time %0d",
+                         margin, job.flags[FLAG_DEADLINE_MISS], expected, deadline_time));
+    msv_tb_report::check(newer.done && newer.outcome == OUTCOME_OK, $sformatf(
+                         "deadline margin %0d: newer job outcome %0d", margin, newer.outcome));
+    msv_tb_report::note($sformatf(
+                        "deadline margin %0d: export end %0d, deadline_time %0d, flags %04b, %0d of %0d Gram bytes written",
+                        margin, expected, deadline_time, job.flags, written, total));
+  endtask
+
+  task body();
+    round(1500);
+    round(50);
+  endtask
+endclass
+
+// Design review R2-5: WRITE_ALLOW written while a job is in flight. Every job is a Gram export
+// of one burst, so a bank is reserved for 112 + WRITE_ALLOW cycles after stage 1. The first
+// job reads 3,000, the value is then raised to 5,000 before the second job's check. The third
+// job takes the first job's bank at the end of its 3,000 reservation and must be admitted, the
+// fourth asks for the second job's bank one cycle before the end of its 5,000 reservation and
+// must be rejected, and the fifth takes that bank at the end.
+class msv_tb_test_write_allow_change extends msv_tb_test;
+  localparam int unsigned FIRST_ALLOW = 3000;
+  localparam int unsigned SECOND_ALLOW = 5000;
+
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task setup();
+    env.write_allow = FIRST_ALLOW;
+    env.admit_window = 2000;
+  endtask
+
+  function msv_tb_job gram_job();
+    return env.fixed_job(16, build_k(4), 1, 1, 4'b1000);
+  endfunction
+
+  function longint bank_end(msv_tb_job job);
+    return longint'(job.release_time) + msv_sched_pkg::lat_gram(job.m, job.k) +
+        env.schedule.admitted_drain_bound(job, 0);
+  endfunction
+
+  task body();
+    msv_tb_job jobs[5];
+    msv_tb_job posted[$];
+    longint release_time;
+    string binding;
+    foreach (jobs[i]) begin
+      jobs[i] = gram_job();
+      posted.push_back(jobs[i]);
+    end
+
+    // The first job is known long before its window opens
+    release_time = env.schedule.earliest_release(jobs[0], env.now() + env.earliest_lead() + 3000);
+    env.set_release(jobs[0], release_time);
+    env.schedule.admit(jobs[0], release_time);
+    env.schedule.write_allow = SECOND_ALLOW;
+    release_time = env.schedule.earliest_release(jobs[1], jobs[0].release_time + 2600);
+    env.set_release(jobs[1], release_time);
+    env.schedule.admit(jobs[1], release_time);
+
+    release_time = bank_end(jobs[0]);
+    binding = env.schedule.binding(jobs[2], release_time);
+    msv_tb_report::check(env.schedule.admissible(jobs[2], release_time) &&
+                         binding == $sformatf(" export 0 bank %0d", env.schedule.admitted % 2),
+                         $sformatf("third job: release %0d bound by%s", release_time, binding));
+    env.set_release(jobs[2], release_time);
+    env.schedule.admit(jobs[2], release_time);
+
+    release_time = bank_end(jobs[1]);
+    binding = env.schedule.binding(jobs[3], release_time);
+    msv_tb_report::check(env.schedule.admissible(jobs[3], release_time) &&
+                         !env.schedule.admissible(jobs[3], release_time - 1) &&
+                         binding == $sformatf(" export 0 bank %0d", env.schedule.admitted % 2),
+                         $sformatf("fourth job: release %0d bound by%s", release_time, binding));
+    env.set_release(jobs[3], release_time - 1);
+    jobs[3].expect_outcome(OUTCOME_RELEASE_CONFLICT);
+    env.set_release(jobs[4], release_time);
+    env.schedule.admit(jobs[4], release_time);
+
+    env.firmware.post(posted);
+
+    // Raise the allowance while the first job runs, before the second job's check
+    env.time_generator.wait_until(jobs[0].release_time + 300);
+    msv_tb_report::check(env.now() + 100 < jobs[1].release_time - env.admit_window, $sformatf(
+                         "WRITE_ALLOW written at %0d, too close to the second job's check at %0d",
+                         env.now(), jobs[1].release_time - env.admit_window));
+    env.apb.write(REG_WRITE_ALLOW, SECOND_ALLOW);
+    env.write_allow = SECOND_ALLOW;
+    env.wait_records(last_finish(posted) - env.now() + 20_000);
+
+    msv_tb_report::check(jobs[2].done && jobs[2].outcome == OUTCOME_OK, $sformatf(
+                         "third job outcome %0d: the first job did not keep WRITE_ALLOW %0d",
+                         jobs[2].outcome, FIRST_ALLOW));
+    msv_tb_report::check(jobs[3].done && jobs[3].outcome == OUTCOME_RELEASE_CONFLICT,
+                         $sformatf("fourth job outcome %0d: the second job did not take WRITE_ALLOW %0d",
+                                   jobs[3].outcome, SECOND_ALLOW));
+    msv_tb_report::check(jobs[4].done && jobs[4].outcome == OUTCOME_OK, $sformatf(
+                         "fifth job outcome %0d at the end of the second job's reservation",
+                         jobs[4].outcome));
+  endtask
+endclass
+
+function automatic msv_tb_test create_drain_test(string name, msv_tb_env env);
+  msv_tb_test_drain drain;
+  msv_tb_test_drain_jump drain_jump;
+  msv_tb_test_overrun_deadline overrun_deadline;
+  msv_tb_test_write_allow_change write_allow_change;
+  case (name)
+    "drain_sv_t7", "drain_sv_t3", "drain_gram_4k", "drain_u_m36": begin
+      drain = new(env, name.substr(6, name.len() - 1));
+      return drain;
+    end
+    "drain_jump": begin
+      drain_jump = new(env);
+      return drain_jump;
+    end
+    "overrun_deadline": begin
+      overrun_deadline = new(env);
+      return overrun_deadline;
+    end
+    "write_allow_change": begin
+      write_allow_change = new(env);
+      return write_allow_change;
+    end
+    default: return null;
+  endcase
+endfunction
