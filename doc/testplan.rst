@@ -51,7 +51,8 @@ The regression list is ``dv/tb/regression.list``, one run a line in the form
 CI runs, a few minutes of simulation per build, and tier ``full`` adds the
 wider draws: more seeds of ``random``, ``corners`` and ``u_int16``, longer
 streams, and the other tests on the reduced builds. Every test below runs on
-the default build in tier ``ci``. The three tests that draw over a build's
+the default build in tier ``ci``, except the drain bound tests, which run on
+the K_MAX 8 and K_MAX 16 builds (section Drain bound tests). The three tests that draw over a build's
 whole range, ``random``, ``corners`` and ``u_int16``, run in tier ``ci`` on
 every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
 ``release_busy`` and ``late_input`` (``mixed_iters`` on the K_MAX 8 and
@@ -224,6 +225,59 @@ mid-traffic.
        checked (see below).
      - ``flag_write_overrun``
      - R1
+   * - ``drain_sv_t7``
+     - A writer job of M = M_MAX with U only, 4 KB-aligned columns of
+       16-beat bursts, and a victim with Σ and V at K = 8, T = 7 (16 beats
+       in 8 bursts) whose stage 4 finishes in the cycle the writer's stage 5
+       does. A K = 16 Gram export (K_MAX on K_MAX 8) becomes ready in the
+       same cycle where admission allows. WRITE_ALLOW is 64 and every write
+       response comes 4 to 10 cycles inside it, with one beat a cycle on W.
+       Every export must complete without WRITE_OVERRUN and match the model.
+       The writer's waiting bursts go out between the victim's, so the
+       victim's last response must come after the end that the old bound
+       112 × ⌈B/16⌉ + WRITE_ALLOW gives (see below).
+     - 
+     - R2-2
+   * - ``drain_sv_t3``, ``drain_gram_4k``, ``drain_u_m36``
+     - The same traffic for Σ and V at K = 16, T = 3 (K = 8 on K_MAX 8), a
+       Gram export at K = 10 (K = 8 on K_MAX 8) that starts 0xF00 into a
+       4 KB page, and U FP32 at M = 36, T = 16 with ``u_stride`` 320
+       (K_MAX 16 or larger). The writer shape is searched for the most
+       bursts waiting at the victim's producer finish. The expected result
+       is that of ``drain_sv_t7``, and the test reports the victim's last
+       response against both bounds.
+     - 
+     - R2-2, R2-3
+   * - ``drain_jump``
+     - A Gram-only job (K = 4) with WREADY held low from its release until
+       150 cycles after its bank reservation ends, and a timebase jump of
+       +5,000 and then, with a second job, −3,000 halfway through the
+       drain. The record must carry WRITE_OVERRUN and TIMEBASE_JUMP, wb_time
+       must equal the timebase sampled at the export's last write response
+       (at the reservation end if no burst was issued), and finish_time
+       the release plus the table latency plus the jump.
+     - ``flag_write_overrun``, ``flag_timebase_jump``
+     - R2-4
+   * - ``overrun_deadline``
+     - WRITE_ALLOW 2,000. A Gram-only job with WREADY held low from its
+       release until 150 cycles after its reservation ends, a job without
+       exports, and a Gram-only job that takes the first job's bank at
+       that end. With a deadline 1,500 cycles after the reservation end
+       the record must carry WRITE_OVERRUN without DEADLINE_MISS, and with
+       one 50 cycles after it DEADLINE_MISS follows the export end. wb_time
+       must equal the end, and the newer job must run.
+     - ``flag_write_overrun``, ``flag_deadline_miss``
+     - R2-6
+   * - ``write_allow_change``
+     - Five Gram-only jobs (K = 4), ADMIT_WINDOW 2,000 and WRITE_ALLOW
+       3,000. WRITE_ALLOW is set to 5,000 while the first job runs and
+       before the second job's check. The third job takes the first job's
+       bank at the end of its 3,000 reservation and must run, the fourth
+       asks for the second job's bank one cycle before the end of its 5,000
+       reservation and must get RELEASE_CONFLICT, and the fifth takes it at
+       that end and must run.
+     - ``outcome_release_conflict``
+     - R2-5
    * - ``stall_aw``, ``stall_w``, ``stall_b``
      - Eight random jobs of K up to 8 with random masks, half with int16 U,
        at the earliest releases with WRITE_ALLOW 0. Only one write channel
@@ -399,6 +453,44 @@ after its bank reservation ended, and must be clear when every export of the
 job had all its words and responses two or more cycles before its
 reservation ended. A response within two cycles of the end may go either
 way. A job that did not run must leave every marker in place.
+
+Drain bound tests
+-----------------
+
+The ``drain_*`` tests check the drain bound D = 112 × N + WRITE_ALLOW of
+the interface specification (section Admission), where N counts the write
+bursts of an export at its own addresses. The testbench schedule counts N
+the same way, from the segments and 4 KB boundaries of the Exports section,
+and every test places its releases with it.
+
+Memory in these tests takes one write beat a cycle and answers every burst
+within WRITE_ALLOW, so no export may overrun. The writer's U export is ready
+no later than the victim's producer finish Tv, and the port serves ready
+exports round-robin, so every writer burst still waiting at Tv goes out
+between two victim bursts until the victim's N bursts have left. The last
+victim beat is then no earlier than Tv + W − 1, where W is the victim's
+beats plus those writer bursts (and those of the Gram export when it is
+ready at Tv), and its response no earlier than Tv + W + WRITE_ALLOW − 11.
+The earlier bound 112 × ⌈B/16⌉ + WRITE_ALLOW, with B the export's beats,
+flags any response after its end minus three cycles, so it overruns
+whenever W > 112 × ⌈B/16⌉ + 8. ``drain_sv_t7`` is built for this case: the
+victim has B = 16 in one old turn, and the writer's bursts alone give
+W = 16 + 7 × 16 = 128. The test checks W before it posts and the victim's
+response afterwards.
+
+The other shapes cannot reach that margin at the top level. Only the job
+just ahead of the victim can hold a long U export at Tv, the one before it
+drained its own while that job ran stage 5, and a Gram export has at most
+34 beats at K = 16. With one writer and one Gram export, Σ and V at K = 16,
+T = 3 get W = 13 + 48 + 34 = 95, short of the 120 that the old bound needs,
+and a two-burst Gram export gets one turn of the writer between its bursts.
+These tests therefore check the new bound and report how close the
+response came to the old one.
+
+The tests run in tier ``ci`` on the K_MAX 8 build (Σ and V and the Gram
+export at K = 8) and in tier ``full`` on the K_MAX 16 build, which alone
+takes Σ and V at K = 16, the Gram export at K = 10 and the U export at
+M = 36.
 
 D&C unit test
 -------------

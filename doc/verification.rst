@@ -360,8 +360,11 @@ lists the builds or their sizes. Each build gets its own testbench binary.
    * - ``msv_tb_schedule``
      - The admission rules of the interface specification on the timebase:
        stage and engine reservations, granules and export banks with their
-       drain bound. Tests use it to place releases at the earliest
-       admissible cycle and to predict which jobs are rejected.
+       drain bound. The bound counts the write bursts that the port forms
+       for each export at the job's own addresses, and keeps the
+       WRITE_ALLOW that each job read at its check. Tests use it to place
+       releases at the earliest admissible cycle and to predict which jobs
+       are rejected.
    * - ``msv_tb_scoreboard``
      - Runs ``msv_model_job`` for every job when it is posted, in the job's
        own U format, and checks every record field, the exports bit for bit
@@ -747,13 +750,15 @@ The ``ci`` tier of ``dv/tb/regression.list`` is what CI runs, and the
 CI. On K_MAX 16, M_MAX 32 and M_MAX 64 these are four random draws,
 ``corners`` and ``u_int16`` seed 1, and the register, reset, parameter
 error, busy release and late input tests. K_MAX 8 adds ``mixed_iters``,
-``overrun_u``, ``bus_error_rings`` and ``error_same_cycle``. The default
+``overrun_u``, ``bus_error_rings``, ``error_same_cycle`` and the drain bound
+tests (``drain_sv_t7``, ``drain_sv_t3``, ``drain_gram_4k``, ``drain_jump``,
+``overrun_deadline`` and ``write_allow_change``). The default
 build runs 28 directed tests, four random draws and seed 1 of ``corners``,
 ``u_int16`` and ``mixed_iters``.
 The ``full`` tier holds the other random seeds (24 jobs each), seeds 2 to
 4 of ``corners`` and ``u_int16``, the rest of the directed tests on the
-four smaller builds, and the error, stall and overrun tests on the default
-build.
+four smaller builds, the error, stall and overrun tests on the default
+build, and the ``drain_*`` shapes on the K_MAX 16 build.
 
 ``make test-full`` runs every unit test and both tiers of the top-level
 list, which is everything that CI runs and everything that it leaves out.
