@@ -478,14 +478,16 @@ victim has B = 16 in one old turn, and the writer's bursts alone give
 W = 16 + 7 × 16 = 128. The test checks W before it posts and the victim's
 response afterwards.
 
-The other shapes cannot reach that margin at the top level. Only the job
-just ahead of the victim can hold a long U export at Tv, the one before it
-drained its own while that job ran stage 5, and a Gram export has at most
-34 beats at K = 16. With one writer and one Gram export, Σ and V at K = 16,
-T = 3 get W = 13 + 48 + 34 = 95, short of the 120 that the old bound needs,
-and a two-burst Gram export gets one turn of the writer between its bursts.
-These tests therefore check the new bound and report how close the
-response came to the old one.
+The other shapes do not reach that margin from the specification alone.
+A stage holds one job at a time, so when the victim's producer finishes,
+only the job just ahead of it can still hold a long U export (the one
+before that drained its own while the job ahead ran stage 5), and a Gram
+export has at most 34 beats at K = 16. With one writer and one Gram export,
+Σ and V at K = 16, T = 3 get W = 13 + 48 + 34 = 95, short of the 120 that
+the old bound needs, and a two-burst Gram export gets at most one turn of
+each other bank between its bursts (W ≤ 14 + 82). These tests check the new
+bound, and report how late the victim's last response came against the old
+one, which also counts the cycles the port spends between bursts.
 
 The tests run in tier ``ci`` on the K_MAX 8 build (Σ and V and the Gram
 export at K = 8) and in tier ``full`` on the K_MAX 16 build, which alone
