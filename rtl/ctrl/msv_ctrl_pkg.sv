@@ -145,33 +145,57 @@ package msv_ctrl_pkg;
     return !diff[CYCLE_W-1];
   endfunction
 
-  // Export beat counts of the interface specification
+  // Write bursts of the exports
+  localparam int unsigned WRITE_PAGE_BEATS = 4096 / AXI_BEAT_BYTES;
+  localparam int unsigned WRITE_PAGE_W = $clog2(WRITE_PAGE_BEATS);
+  localparam int unsigned WRITE_PAGE_LSB = $clog2(AXI_BEAT_BYTES);
+  localparam int unsigned WRITE_BURST_BEATS = AXI_WR_BURST_MAX;
+  localparam int unsigned WRITE_BURST_W = $clog2(WRITE_BURST_BEATS);
+  localparam int unsigned SEGMENT_BEATS_W = 8;
+  localparam int unsigned BURSTS_W = 8;
+  localparam int unsigned DRAIN_W = 16;
+  localparam int unsigned DRAIN_PER_BURST = 112;
+  localparam int unsigned V_START_BEATS = SIGMA_WORDS / 4;
+
   function automatic logic [15:0] beats_gram(input logic [7:0] k);
     logic [15:0] entries;
     entries = ({8'd0, k} * ({8'd0, k} + 16'd1));
     return (entries + 16'd7) >> 3;
   endfunction
 
-  function automatic logic [15:0] beats_sv(input logic [7:0] k, input logic [7:0] t,
-                                           input logic want_sigma, input logic want_v);
-    logic [15:0] sigma_beats;
-    logic [15:0] v_beats;
-    sigma_beats = want_sigma ? ({8'd0, t} + 16'd3) >> 2 : 16'd0;
-    v_beats = want_v ? {8'd0, t} * (({8'd0, k} + 16'd3) >> 2) : 16'd0;
-    return sigma_beats + v_beats;
+  function automatic logic [BURSTS_W-1:0] bursts_unsplit(input logic [SEGMENT_BEATS_W-1:0] beats);
+    logic [SEGMENT_BEATS_W:0] rounded;
+    rounded = (SEGMENT_BEATS_W + 1)'(beats) + (SEGMENT_BEATS_W + 1)'(WRITE_BURST_BEATS - 1);
+    return BURSTS_W'(rounded >> WRITE_BURST_W);
   endfunction
 
-  function automatic logic [15:0] beats_u(input logic [7:0] m, input logic [7:0] t,
-                                          input logic u_int16);
-    if (u_int16) return 16'd1 + {8'd0, t} * (({8'd0, m} + 16'd7) >> 3);
-    return {8'd0, t} * (({8'd0, m} + 16'd3) >> 2);
+  // A segment that crosses a 4 KB boundary takes one burst more than bursts_unsplit when the
+  // boundary is off the 16-beat grid of its start. That is the case exactly when the low four
+  // bits of its page offset and of its length less one carry.
+  function automatic logic page_split(input logic [WRITE_PAGE_W-1:0] offset,
+                                      input logic [SEGMENT_BEATS_W-1:0] beats);
+    logic [SEGMENT_BEATS_W-1:0] before_last;
+    logic [SEGMENT_BEATS_W:0] last;
+    logic [WRITE_BURST_W:0] grid;
+    before_last = beats - SEGMENT_BEATS_W'(1);
+    last = (SEGMENT_BEATS_W + 1)'(offset) + (SEGMENT_BEATS_W + 1)'(before_last);
+    grid = (WRITE_BURST_W + 1)'(offset[WRITE_BURST_W-1:0]) +
+        (WRITE_BURST_W + 1)'(before_last[WRITE_BURST_W-1:0]);
+    return (last >= (SEGMENT_BEATS_W + 1)'(WRITE_PAGE_BEATS)) && grid[WRITE_BURST_W];
   endfunction
 
-  // Drain bound without the write allowance, 112 cycles per 16 beats
-  function automatic logic [23:0] drain_cycles(input logic [15:0] beats);
-    logic [15:0] groups;
-    groups = (beats + 16'd15) >> 4;
-    return {8'd0, groups} * 24'd112;
+  function automatic logic [K_W-1:0] count_ones(input logic [K_MAX-1:0] bits);
+    logic [K_W-1:0] sum[K_MAX];
+    for (int unsigned i = 0; i < K_MAX; i++) sum[i] = K_W'(bits[i]);
+    for (int unsigned span = 1; span < K_MAX; span = span * 2) begin
+      for (int unsigned i = 0; i + span < K_MAX; i = i + 2 * span) sum[i] = sum[i] + sum[i+span];
+    end
+    return sum[0];
+  endfunction
+
+  // Drain bound without the write allowance
+  function automatic logic [DRAIN_W-1:0] drain_cycles(input logic [BURSTS_W-1:0] bursts);
+    return DRAIN_W'(bursts) * DRAIN_W'(DRAIN_PER_BURST);
   endfunction
 
 endpackage
