@@ -647,6 +647,11 @@
     end
   endtask
 
+  function automatic longint unsigned desc_bursts(input msv_desc_t d, input msv_export_e kind);
+    return export_bursts(kind, d.m, d.k, d.t, d.out_mask, d.u_int16, d.gram_addr, d.sv_addr,
+                         d.u_addr, d.u_stride);
+  endfunction
+
   // Schedule of one job from the msv_sched_pkg latencies and the drain bounds, summed directly
   function automatic msv_sched_t expected_sched(input msv_desc_t d, input logic [CYCLE_W-1:0] r,
                                                 input logic [31:0] prefetch_allow,
@@ -665,12 +670,9 @@
     e.stage4_start = e.stage3_start + CYCLE_W'(lat_dc(k, int'(d.iters)));
     e.stage5_start = e.stage4_start + CYCLE_W'(lat_back(k, t));
     e.stage5_finish = e.stage5_start + CYCLE_W'(lat_ub(m, k, t));
-    e.gram_end = e.stage2_start + CYCLE_W'(drain_cycles(beats_gram(d.k))) + CYCLE_W'(write_allow);
-    e.sv_end = e.stage5_start + CYCLE_W'(drain_cycles(
-        beats_sv(d.k, d.t, d.out_mask[OUT_SIGMA], d.out_mask[OUT_V])
-    )) + CYCLE_W'(write_allow);
-    e.u_end = e.stage5_finish + CYCLE_W'(drain_cycles(beats_u(d.m, d.t, d.u_int16)))
-        + CYCLE_W'(write_allow);
+    e.gram_end = e.stage2_start + CYCLE_W'(112 * desc_bursts(d, EXPORT_GRAM)) + CYCLE_W'(write_allow);
+    e.sv_end = e.stage5_start + CYCLE_W'(112 * desc_bursts(d, EXPORT_SV)) + CYCLE_W'(write_allow);
+    e.u_end = e.stage5_finish + CYCLE_W'(112 * desc_bursts(d, EXPORT_U)) + CYCLE_W'(write_allow);
     e.lead_limit = r - CYCLE_W'(prefetch_allow) - CYCLE_W'(32);
     e.prefetch_limit = r - CYCLE_W'(prefetch_allow);
     e.granules = 3'((m + GRANULE_ROWS - 1) / GRANULE_ROWS);
@@ -680,8 +682,9 @@
     return e;
   endfunction
 
-  // Every valid (M, K, T), with the iteration count, output mask, U format, release and
-  // allowances varied from job to job, one job a cycle through the calculator
+  // Every valid (M, K, T), with the iteration count, output mask, U format, export addresses,
+  // U stride, release and allowances varied from job to job, one job a cycle through the
+  // calculator
   task automatic test_calc_sweep();
     msv_sched_t expected[$];
     int jobs;
@@ -703,6 +706,10 @@
           d.iters = 5'(1 + jobs % ITERS_MAX);
           d.out_mask = 4'(jobs % 16);
           d.u_int16 = jobs[4];
+          d.gram_addr = {$urandom, $urandom_range(0, 4095) * 32};
+          d.sv_addr = {$urandom, $urandom_range(0, 4095) * 32};
+          d.u_addr = {$urandom, $urandom_range(0, 4095) * 32};
+          d.u_stride = 32 * (ceil_div((d.u_int16 ? 4 : 8) * m, 32) + $urandom_range(0, 160));
           r = {$urandom, $urandom};
           prefetch_allow = $urandom_range(0, 1 << 20);
           write_allow = $urandom_range(0, 1 << 20);
@@ -729,4 +736,173 @@
       end
     end
     check(wrong == 0, $sformatf("calc sweep: %0d of %0d schedules wrong", wrong, jobs));
+  endtask
+
+  // Write bursts of single exports through the calculator alone. The burst counts are worked out
+  // by hand from the segment rule of the interface specification (Exports), so the reference
+  // counter is checked as well as the design.
+  function automatic msv_desc_t burst_desc(input int unsigned m, input int unsigned k,
+                                           input int unsigned t, input logic [3:0] out_mask,
+                                           input bit u_int16);
+    msv_desc_t d;
+    d = '0;
+    d.m = 8'(m);
+    d.k = 8'(k);
+    d.t = 8'(t);
+    d.iters = 5'd1;
+    d.out_mask = out_mask;
+    d.u_int16 = u_int16;
+    d.u_stride = 32'(32 * ceil_div((u_int16 ? 4 : 8) * m, 32));
+    return d;
+  endfunction
+
+  task automatic burst_case(input string name, input msv_export_e kind, input msv_desc_t d,
+                            input longint unsigned bursts);
+    logic [CYCLE_W-1:0] drain_seen;
+    msv_sched_t seen;
+    check(desc_bursts(d, kind) == bursts, $sformatf(
+          "%s: reference counts %0d bursts, the rule gives %0d", name, desc_bursts(d, kind),
+          bursts));
+    sweep_seen.delete();
+    @(posedge clk);
+    sweep_valid <= 1'b1;
+    sweep_desc <= d;
+    sweep_release <= 64'd100_000;
+    sweep_prefetch_allow <= 32'd1024;
+    sweep_write_allow <= 32'd256;
+    @(posedge clk);
+    sweep_valid <= 1'b0;
+    wait_cycles(8);
+    check(sweep_seen.size() == 1, {name, ": one schedule"});
+    seen = (sweep_seen.size() > 0) ? sweep_seen[0] : '0;
+    case (kind)
+      EXPORT_GRAM: drain_seen = seen.gram_end - seen.stage2_start;
+      EXPORT_SV: drain_seen = seen.sv_end - seen.stage5_start;
+      default: drain_seen = seen.u_end - seen.stage5_finish;
+    endcase
+    check(drain_seen == CYCLE_W'(112 * bursts + 256), $sformatf(
+          "%s: drain bound %0d expected %0d", name, drain_seen, 112 * bursts + 256));
+  endtask
+
+  task automatic test_calc_bursts();
+    msv_desc_t d;
+
+    // Examples of the interface specification (Admission, Exports)
+    d = burst_desc(10, 10, 1, 4'h8, 1'b0);
+    d.gram_addr = 64'h0F00;
+    burst_case("GRAM K 10 at 0x0F00", EXPORT_GRAM, d, 2);
+    d = burst_desc(16, 16, 3, 4'h3, 1'b0);
+    burst_case("SIGMA and V K 16 T 3", EXPORT_SV, d, 4);
+    d = burst_desc(16, 16, 13, 4'h3, 1'b0);
+    burst_case("SIGMA and V K 16 T 13", EXPORT_SV, d, 14);
+    d = burst_desc(36, 16, 16, 4'h4, 1'b0);
+    d.u_stride = 320;
+    burst_case("U FP32 M 36 T 16 stride 320", EXPORT_U, d, 17);
+    d = burst_desc(64, 4, 4, 4'h4, 1'b1);
+    d.u_stride = 256;
+    burst_case("U int16 M 64 T 4 stride 256", EXPORT_U, d, 5);
+
+    // A 16-beat column that ends at a 4 KB boundary, beats 112 to 127
+    d = burst_desc(64, 1, 1, 4'h4, 1'b0);
+    d.u_addr = 64'h0E00;
+    burst_case("U column ends at a boundary", EXPORT_U, d, 1);
+
+    // V columns of 8 beats from beat 120, the second one starting at the boundary
+    d = burst_desc(32, 32, 2, 4'h2, 1'b0);
+    d.sv_addr = 64'h0E00;
+    burst_case("V column starts at a boundary", EXPORT_SV, d, 2);
+
+    // Columns that cross by one beat: 9 beats from beat 120, 8 beats from beat 121
+    d = burst_desc(36, 1, 1, 4'h4, 1'b0);
+    d.u_addr = 64'h1_0F00;
+    burst_case("U column crosses by one beat", EXPORT_U, d, 2);
+    d = burst_desc(32, 32, 1, 4'h3, 1'b0);
+    d.sv_addr = 64'h0E20;
+    burst_case("V column crosses by one beat", EXPORT_SV, d, 3);
+
+    // 32-beat U columns: 7 + 16 + 9 beats across the boundary, then 32 beats from beat 25
+    d = burst_desc(128, 2, 2, 4'h4, 1'b0);
+    d.u_addr = 64'h0F20;
+    burst_case("U column of two bursts crosses", EXPORT_U, d, 5);
+
+    // Gram matrix at K = 32, 132 beats: aligned, and 3 + 128 + 1 beats over three pages
+    d = burst_desc(32, 32, 1, 4'h8, 1'b0);
+    d.gram_addr = 64'h2000;
+    burst_case("GRAM K 32 aligned", EXPORT_GRAM, d, 9);
+    d.gram_addr = 64'h2FA0;
+    burst_case("GRAM K 32 over three pages", EXPORT_GRAM, d, 10);
+
+    // int16 shifts in the last beat of a page, the columns from the next page on
+    d = burst_desc(64, 4, 4, 4'h4, 1'b1);
+    d.u_addr = 64'h0FE0;
+    d.u_stride = 288;
+    burst_case("U int16 shifts at a page end", EXPORT_U, d, 5);
+
+    // SV and U banks with neither export requested still add WRITE_ALLOW
+    d = burst_desc(16, 16, 3, 4'h8, 1'b0);
+    burst_case("no SIGMA and no V", EXPORT_SV, d, 0);
+  endtask
+
+  // Three jobs on ring 0 whose third one is bound by the bank reservation of the first, and
+  // whose first export of that bank is split at a 4 KB boundary, so its drain bound differs
+  // from the one without page cuts. The export addresses sit high in their pages, the Gram
+  // matrix in the last eight beats, where it crosses from K = 3 on.
+  task automatic draw_split_case(input int kind, input int unsigned tag, output bit found,
+                                 output job_desc_t d[$]);
+    msv_export_e export_kind;
+    logic [3:0] want;
+    export_kind = (kind == NEED_GRAM_BANK) ? EXPORT_GRAM :
+        (kind == NEED_SV_BANK) ? EXPORT_SV : EXPORT_U;
+    want = (kind == NEED_GRAM_BANK) ? 4'h8 : (kind == NEED_SV_BANK) ? 4'h2 : 4'h4;
+    for (int attempt = 0; attempt < 4000; attempt++) begin
+      longint unsigned release_time;
+      d.delete();
+      for (int i = 0; i < 3; i++) begin
+        int unsigned k;
+        int unsigned m;
+        job_desc_t job;
+        k = $urandom_range(1, 8);
+        m = $urandom_range(k, 128);
+        job = shaped_job(tag + i, m, k, $urandom_range(1, k), $urandom_range(1, 31),
+                         4'($urandom_range(0, 15)));
+        if (i == 0) job.out_mask |= want;
+        job.u_int16 = 1'($urandom_range(0, 1));
+        job.gram_addr += 32 * $urandom_range(120, 127);
+        job.sv_addr += 32 * $urandom_range(96, 127);
+        job.u_addr += 32 * $urandom_range(96, 127);
+        job.u_stride = 32 * (int'(ceil_div((job.u_int16 ? 4 : 8) * m, 32)) + $urandom_range(0, 8));
+        d.push_back(job);
+      end
+      if (job_bursts(d[0], export_kind) == job_bursts(d[0], export_kind, 1'b0)) continue;
+      ref_reset();
+      release_time = 3000;
+      for (int i = 0; i < 2; i++) begin
+        release_time = ref_earliest(d[i], release_time);
+        void'(ref_admit(d[i], release_time, 1));
+      end
+      if (ref_binding(d[2]) == kind && ref_need(d[2], kind) - 1 > longint'(release_time)) begin
+        ref_reset();
+        found = 1'b1;
+        return;
+      end
+    end
+    ref_reset();
+    found = 1'b0;
+  endtask
+
+  // Each export bank at its reservation end after a split export, one cycle early and exact
+  task automatic test_split_boundaries();
+    int kinds[3] = '{NEED_GRAM_BANK, NEED_SV_BANK, NEED_U_BANK};
+    foreach (kinds[n]) begin
+      job_desc_t d[$];
+      job_desc_t drawn[$];
+      bit found;
+      draw_split_case(kinds[n], 700 + 4 * n, found, drawn);
+      check(found, $sformatf("split %s: a case drawn", need_name[kinds[n]]));
+      if (!found) continue;
+      for (int delta = -1; delta <= 0; delta++) begin
+        d = drawn;
+        boundary_own($sformatf("split %s %0d", need_name[kinds[n]], delta), d, kinds[n], delta);
+      end
+    end
   endtask

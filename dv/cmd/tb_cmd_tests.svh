@@ -23,8 +23,75 @@
     return (a + b - 1) / b;
   endfunction
 
-  function automatic longint unsigned drain(input longint unsigned beats);
-    return 112 * ceil_div(beats, 16) + longint'(ref_write_allow);
+  // Write bursts of one segment by the rule of the interface specification (Exports): every
+  // burst takes as many beats as it can, at most 16, up to the segment end and, when paged is
+  // set, up to the next 4 KB boundary
+  function automatic longint unsigned segment_bursts(input longint unsigned addr,
+                                                     input longint unsigned beats,
+                                                     input bit paged = 1'b1);
+    longint unsigned bursts;
+    bursts = 0;
+    while (beats > 0) begin
+      longint unsigned burst;
+      longint unsigned to_page;
+      burst = 16;
+      to_page = (4096 - addr % 4096) / 32;
+      if (beats < burst) burst = beats;
+      if (paged && to_page < burst) burst = to_page;
+      addr += 32 * burst;
+      beats -= burst;
+      bursts++;
+    end
+    return bursts;
+  endfunction
+
+  // Bursts of one export: the Gram segment, Σ and the V columns, or the int16 shifts and the
+  // U columns
+  function automatic longint unsigned export_bursts(
+      input msv_export_e kind, input int unsigned m, input int unsigned k, input int unsigned t,
+      input logic [3:0] out_mask, input bit u_int16, input longint unsigned gram_addr,
+      input longint unsigned sv_addr, input longint unsigned u_addr, input int unsigned u_stride,
+      input bit paged = 1'b1);
+    longint unsigned bursts;
+    longint unsigned v_beats;
+    bursts = 0;
+    v_beats = ceil_div(k, 4);
+    case (kind)
+      EXPORT_GRAM: bursts = segment_bursts(gram_addr, ceil_div(k * (k + 1), 8), paged);
+      EXPORT_SV: begin
+        if (out_mask[0]) bursts += segment_bursts(sv_addr, ceil_div(t, 4), paged);
+        if (out_mask[1]) begin
+          for (int c = 0; c < int'(t); c++) begin
+            bursts += segment_bursts(sv_addr + 256 + 32 * v_beats * longint'(c), v_beats, paged);
+          end
+        end
+      end
+      default: begin
+        if (u_int16) begin
+          bursts = segment_bursts(u_addr, 1, paged);
+          for (int c = 0; c < int'(t); c++) begin
+            bursts += segment_bursts(u_addr + 32 + longint'(u_stride) * longint'(c), ceil_div(m, 8),
+                                     paged);
+          end
+        end else begin
+          for (int c = 0; c < int'(t); c++) begin
+            bursts += segment_bursts(u_addr + longint'(u_stride) * longint'(c), ceil_div(m, 4),
+                                     paged);
+          end
+        end
+      end
+    endcase
+    return bursts;
+  endfunction
+
+  function automatic longint unsigned job_bursts(input job_desc_t d, input msv_export_e kind,
+                                                 input bit paged = 1'b1);
+    return export_bursts(kind, d.m, d.k, d.t, d.out_mask, d.u_int16, d.gram_addr, d.sv_addr,
+                         d.u_addr, d.u_stride, paged);
+  endfunction
+
+  function automatic longint unsigned drain(input job_desc_t d, input msv_export_e kind);
+    return 112 * job_bursts(d, kind) + longint'(ref_write_allow);
   endfunction
 
   // Returns 1 and reserves when the job fits, per the admission rules
@@ -33,9 +100,6 @@
     int n;
     int bank;
     bit ok;
-    longint unsigned b_gram;
-    longint unsigned b_sv;
-    longint unsigned b_u;
     s[0] = r;
     s[1] = s[0] + longint'(lat_gram(d.m, d.k));
     s[2] = s[1] + longint'(lat_hh(d.k));
@@ -50,9 +114,6 @@
     for (int i = 0; i < n; i++) begin
       if (ref_granule_free[(ref_granule_next + i) % 8] > r - ref_prefetch_allow) ok = 0;
     end
-    b_gram = ceil_div(d.k * (d.k + 1), 8);
-    b_sv = (d.out_mask[0] ? ceil_div(d.t, 4) : 0) + (d.out_mask[1] ? d.t * ceil_div(d.k, 4) : 0);
-    b_u = d.u_int16 ? 1 + d.t * ceil_div(d.m, 8) : d.t * ceil_div(d.m, 4);
     if (d.out_mask[3] && s[0] < ref_bank_free[0][bank]) ok = 0;
     if ((d.out_mask[0] || d.out_mask[1]) && s[3] < ref_bank_free[1][bank]) ok = 0;
     if (d.out_mask[2] && s[4] < ref_bank_free[2][bank]) ok = 0;
@@ -64,9 +125,9 @@
       ref_stage_free[4] = s[5];
       for (int i = 0; i < n; i++) ref_granule_free[(ref_granule_next + i) % 8] = s[5];
       ref_granule_next = (ref_granule_next + n) % 8;
-      if (d.out_mask[3]) ref_bank_free[0][bank] = s[1] + drain(b_gram);
-      if (d.out_mask[0] || d.out_mask[1]) ref_bank_free[1][bank] = s[4] + drain(b_sv);
-      if (d.out_mask[2]) ref_bank_free[2][bank] = s[5] + drain(b_u);
+      if (d.out_mask[3]) ref_bank_free[0][bank] = s[1] + drain(d, EXPORT_GRAM);
+      if (d.out_mask[0] || d.out_mask[1]) ref_bank_free[1][bank] = s[4] + drain(d, EXPORT_SV);
+      if (d.out_mask[2]) ref_bank_free[2][bank] = s[5] + drain(d, EXPORT_U);
       ref_seq++;
     end
     return ok;
@@ -479,7 +540,7 @@
     expect_ran(rec, e, 0, e.release_time, "overrun");
     check(rec.flags[FLAG_WRITE_OVERRUN], $sformatf("overrun: flag, flags %b", rec.flags));
     check(rec.flags[FLAG_DEADLINE_MISS], "overrun: deadline missed");
-    gram_end = e.release_time + longint'(lat_gram(64, 16)) + drain(ceil_div(16 * 17, 8));
+    gram_end = e.release_time + longint'(lat_gram(64, 16)) + drain(e, EXPORT_GRAM);
     check(abort_log.size() == 1 && abort_log[0].kind == EXPORT_GRAM && abort_log[0].bank == 1'b1,
           "overrun: one GRAM abort on bank 1");
     if (abort_log_tb.size() == 1) begin
@@ -1404,6 +1465,11 @@
       run_one("calc sweep");
       test_calc_sweep();
     end
+    if (chosen("calc bursts")) begin
+      run_one("calc bursts");
+      test_calc_bursts();
+    end
+    if (chosen("split boundaries")) test_split_boundaries();
     if (chosen("own boundaries")) test_own_boundaries();
     if (chosen("odd boundaries")) test_odd_boundaries();
     if (chosen("what-if boundaries")) test_whatif_boundaries();
