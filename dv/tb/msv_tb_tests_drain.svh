@@ -21,11 +21,11 @@ endclass
 // ends the reservation at Tv + D and flags a response after Tv + D - 3, so the old rule
 // must give WRITE_OVERRUN when W > 112 x ceil(B/16) + 8.
 //
-// For example, sv_t7 is SIGMA and V at K = 8, T = 7 against M = 128, K = 8, T = 8 U: the
-// victim has 16 beats in 8 bursts (one old turn), the writer's 16 bursts all wait at Tv,
-// and W = 16 + 7 x 16 = 128 > 120. The other shapes reach fewer cycles, because no
-// schedule makes more than one long U and one Gram export ready at once. The test reports
-// the margin and the observed response against the old reservation end.
+// For example, sv_t7 is SIGMA and V at K = 8, T = 7: the victim has 16 beats in 8 bursts
+// (one old turn), and with seven or more writer bursts waiting at Tv the window is
+// W = 16 + 7 x 16 = 128 > 120. The other shapes reach fewer cycles, because no schedule
+// makes more than one long U and one Gram export ready at once. The test reports the
+// margin and the observed response against the old reservation end.
 class msv_tb_test_drain extends msv_tb_test;
   string shape;
   int unsigned allow = 64;
