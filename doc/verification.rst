@@ -342,7 +342,8 @@ lists the builds or their sizes. Each build gets its own testbench binary.
        DECERR by address range. It can hold an error read beat and an error
        write response until both are due and return them in one cycle.
        Responses of one ID stay in order. It logs every error response the
-       master accepts, and checks the master against the AXI rules of the
+       master accepts and the longest wait from a write burst's last beat to
+       its response, and checks the master against the AXI rules of the
        interface specification.
    * - ``msv_tb_apb_driver``
      - APB4 master with random idle cycles, random PSTRB and PPROT (the
