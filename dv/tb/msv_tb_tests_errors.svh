@@ -10,7 +10,7 @@ endclass
 // Expected exports of one job, taken when the job is posted
 class msv_tb_export_ledger;
   msv_tb_job job;
-  msv_tb_export_unit units[4][$];
+  msv_tb_export_unit entries[4][$];
   int missing[4];
   int missing_in_error[4];
   int wrong;
@@ -38,7 +38,7 @@ class msv_tb_export_ledger;
     unit.addr = addr;
     unit.bytes = bytes;
     unit.value = value;
-    units[kind].push_back(unit);
+    entries[kind].push_back(unit);
   endfunction
 
   // Expected words from the model results that the scoreboard holds after posting
@@ -100,9 +100,9 @@ class msv_tb_export_ledger;
   endfunction
 
   function void fill_marker(msv_tb_axi_memory memory);
-    foreach (units[kind, i]) begin
-      for (int b = 0; b < units[kind][i].bytes; b++) begin
-        memory.write_byte(units[kind][i].addr + b, marker_byte(units[kind][i].addr + b));
+    foreach (entries[kind, i]) begin
+      for (int b = 0; b < entries[kind][i].bytes; b++) begin
+        memory.write_byte(entries[kind][i].addr + b, marker_byte(entries[kind][i].addr + b));
       end
     end
   endfunction
@@ -115,13 +115,13 @@ class msv_tb_export_ledger;
     for (int column = 0; column < job.t; column++) begin
       memory.permit(job.u_addr + longint'(job.u_stride) * column, 8 * job.m, key, 0);
     end
-    foreach (units[3][i]) memory.permit(units[3][i].addr, units[3][i].bytes, key, 1);
+    foreach (entries[3][i]) memory.permit(entries[3][i].addr, entries[3][i].bytes, key, 1);
   endfunction
 
   function void revoke(msv_tb_axi_memory memory);
     int key;
     key = msv_tb_scoreboard::owner_key(job, 3);
-    foreach (units[3][i]) memory.permit(units[3][i].addr, units[3][i].bytes, key, 0);
+    foreach (entries[3][i]) memory.permit(entries[3][i].addr, entries[3][i].bytes, key, 0);
   endfunction
 
   static function bit in_error_burst(msv_tb_axi_memory memory, longint unsigned addr);
@@ -139,15 +139,15 @@ class msv_tb_export_ledger;
     partial = 0;
     first_problem = "";
     wrong_kind = -1;
-    foreach (units[kind]) begin
+    foreach (entries[kind]) begin
       missing[kind] = 0;
       missing_in_error[kind] = 0;
-      foreach (units[kind][i]) begin
+      foreach (entries[kind][i]) begin
         msv_tb_export_unit unit;
         bit [63:0] seen;
         bit [63:0] marker;
         int written;
-        unit = units[kind][i];
+        unit = entries[kind][i];
         written = memory.count_written(unit.addr, unit.bytes);
         seen = '0;
         marker = '0;
@@ -199,7 +199,7 @@ class msv_tb_export_ledger;
 
   function int total_units();
     int count = 0;
-    foreach (units[kind]) count += units[kind].size();
+    foreach (entries[kind]) count += entries[kind].size();
     return count;
   endfunction
 endclass
@@ -214,7 +214,8 @@ class msv_tb_test_errors extends msv_tb_test;
     super.new(env);
   endfunction
 
-  // An int16 U starts its columns 32 bytes in, so it gets a region of its own
+  // An int16 U starts its columns 32 bytes in, so it gets a region of its own. The drain
+  // bound counts the bursts at the export's addresses, so this comes before placement.
   function void place_u_int16(msv_tb_job job);
     if (!job.u_int16 || relocated.exists(job)) return;
     job.u_addr = env.firmware.allocate(longint'(job.u_stride) * job.t + 32);
@@ -285,7 +286,7 @@ class msv_tb_test_errors extends msv_tb_test;
     ledger.audit(env.memory);
     if (job.outcome != OUTCOME_OK) begin
       msv_tb_report::check(ledger.total_missing() == ledger.total_units() && ledger.wrong == 0,
-                           $sformatf("%s: outcome %0d with %0d of %0d export units written; %s",
+                           $sformatf("%s: outcome %0d with %0d of %0d export entries written; %s",
                                      job.describe(), job.outcome,
                                      ledger.total_units() - ledger.total_missing(),
                                      ledger.total_units(), ledger.first_problem));
@@ -294,12 +295,12 @@ class msv_tb_test_errors extends msv_tb_test;
     end
     outside = ledger.total_missing_outside_errors();
     msv_tb_report::check(ledger.wrong == 0 && ledger.partial == 0, $sformatf(
-                         "%s: %0d export units wrong, %0d partly written; %s%s", job.describe(),
+                         "%s: %0d export entries wrong, %0d partly written; %s%s", job.describe(),
                          ledger.wrong, ledger.partial, ledger.first_problem,
                          owner_of_word(ledger)));
     expected = overrun_expected(ledger, outside);
     msv_tb_report::check(expected < 0 || job.flags[FLAG_WRITE_OVERRUN] == expected, $sformatf(
-                         "%s: WRITE_OVERRUN %0d with %0d units missing outside failed bursts, expected %0d",
+                         "%s: WRITE_OVERRUN %0d with %0d entries missing outside failed bursts, expected %0d",
                          job.describe(), job.flags[FLAG_WRITE_OVERRUN], outside, expected));
     if (job.flags[FLAG_WRITE_OVERRUN]) overruns++;
     msv_tb_report::note($sformatf(
@@ -318,8 +319,8 @@ class msv_tb_test_errors extends msv_tb_test;
     index = ledger.wrong_index;
     if (kind < 0) return "";
     foreach (ledgers[i]) begin
-      if (ledgers[i] != ledger && index < ledgers[i].units[kind].size() &&
-          ledgers[i].units[kind][index].value == ledger.wrong_seen)
+      if (ledgers[i] != ledger && index < ledgers[i].entries[kind].size() &&
+          ledgers[i].entries[kind][index].value == ledger.wrong_seen)
         return $sformatf(" (the same word of job %0d)", ledgers[i].job.id);
     end
     return " (no other job of the test has this word there)";
@@ -368,8 +369,7 @@ class msv_tb_test_errors extends msv_tb_test;
     int stage;
     stage = msv_tb_schedule::producer_stage(kind);
     return longint'(job.release_time) + msv_tb_schedule::stage_offset(job, stage) +
-        msv_tb_schedule::stage_latency(job, stage) +
-        env.schedule.drain_bound(env.schedule.export_beats(job, kind));
+        msv_tb_schedule::stage_latency(job, stage) + env.schedule.admitted_drain_bound(job, kind);
   endfunction
 
   function longint producer_start(msv_tb_job job, int kind);
@@ -407,6 +407,7 @@ class msv_tb_test_overrun extends msv_tb_test_errors;
         ((msv_pkg::K_MAX < m) ? msv_pkg::K_MAX : m);
     job = env.fixed_job(m, k, k, 1, (kind == 0) ? 4'b1000 : (kind == 1) ? 4'b0011 : 4'b0100);
     job.u_int16 = u_int16;
+    place_u_int16(job);
     job.allowed_flags = 4'b0101;
     return job;
   endfunction
@@ -434,7 +435,7 @@ class msv_tb_test_overrun extends msv_tb_test_errors;
       gap = (releases[i+2] + msv_tb_schedule::stage_offset(jobs[i+2], stage)) -
           (releases[i] + msv_tb_schedule::stage_offset(jobs[i], stage) +
            msv_tb_schedule::stage_latency(jobs[i], stage)) -
-          scratch.drain_bound(scratch.export_beats(jobs[i], bank_kind()));
+          scratch.drain_bound(jobs[i], bank_kind());
       if (gap > needed) needed = gap;
     end
     return int'(needed);
@@ -455,10 +456,12 @@ class msv_tb_test_overrun extends msv_tb_test_errors;
     env.apb.write(REG_WRITE_ALLOW, write_allow);
     beats = env.schedule.export_beats(jobs[0], bank_kind());
     env.memory.knobs.w_beat_gap =
-        int'((2 * env.schedule.drain_bound(beats) + beats - 1) / beats);
-    msv_tb_report::note($sformatf("%s export of %0d beats: WRITE_ALLOW %0d, drain bound %0d, %0d idle cycles after every write beat",
-                                  msv_tb_scoreboard::export_name(kind), beats, write_allow,
-                                  env.schedule.drain_bound(beats), env.memory.knobs.w_beat_gap));
+        int'((2 * env.schedule.drain_bound(jobs[0], bank_kind()) + beats - 1) / beats);
+    msv_tb_report::note($sformatf("%s export of %0d beats in %0d bursts: WRITE_ALLOW %0d, drain bound %0d, %0d idle cycles after every write beat",
+                                  msv_tb_scoreboard::export_name(kind), beats,
+                                  msv_tb_schedule::export_bursts(jobs[0], bank_kind()), write_allow,
+                                  env.schedule.drain_bound(jobs[0], bank_kind()),
+                                  env.memory.knobs.w_beat_gap));
     env.schedule.clear();
     place_earliest(jobs, not_before);
     post_tracked(jobs);
@@ -519,6 +522,7 @@ class msv_tb_test_stall extends msv_tb_test_errors;
                           $urandom_range(1, 4), ($urandom_range(0, 1) != 0) ? 4'hf :
                           4'($urandom_range(1, 15)));
       job.u_int16 = $urandom_range(0, 1);
+      place_u_int16(job);
       job.allowed_flags = 4'b0101;
       jobs.push_back(job);
     end
@@ -768,6 +772,6 @@ function automatic msv_tb_test create_error_test(string name, msv_tb_env env);
       read_interleave = new(env);
       return read_interleave;
     end
-    default: return null;
+    default: return create_drain_test(name, env);
   endcase
 endfunction
