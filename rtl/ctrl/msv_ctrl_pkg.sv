@@ -184,6 +184,7 @@ package msv_ctrl_pkg;
     return (last >= (SEGMENT_BEATS_W + 1)'(WRITE_PAGE_BEATS)) && grid[WRITE_BURST_W];
   endfunction
 
+  // Ones of a column mask, added in pairs as a balanced tree
   function automatic logic [K_W-1:0] count_ones(input logic [K_MAX-1:0] bits);
     logic [K_W-1:0] sum[K_MAX];
     for (int unsigned i = 0; i < K_MAX; i++) sum[i] = K_W'(bits[i]);
