@@ -21,14 +21,15 @@ jobs: abc bmc3
 cover: smtbmc yices
 
 [script]
-order: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_JOBS=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_jobs.sv msv_cmd_jobs_formal.sv --top msv_cmd_jobs_formal
-jobs: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_ORDER=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_jobs.sv msv_cmd_jobs_formal.sv --top msv_cmd_jobs_formal
-cover: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_ORDER=0 -G CHECK_JOBS=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_jobs.sv msv_cmd_jobs_formal.sv --top msv_cmd_jobs_formal
+order: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_JOBS=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_exports.sv msv_cmd_jobs.sv msv_cmd_jobs_formal.sv --top msv_cmd_jobs_formal
+jobs: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_ORDER=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_exports.sv msv_cmd_jobs.sv msv_cmd_jobs_formal.sv --top msv_cmd_jobs_formal
+cover: read_slang -D MSV_K_MAX=4 -D MSV_M_MAX=8 -G CHECK_ORDER=0 -G CHECK_JOBS=0 msv_pkg.sv msv_sched_pkg.sv msv_ctrl_pkg.sv msv_cmd_exports.sv msv_cmd_jobs.sv msv_cmd_jobs_formal.sv --top msv_cmd_jobs_formal
 prep -top msv_cmd_jobs_formal
 
 [files]
 ../../rtl/msv_pkg.sv
 ../../rtl/msv_sched_pkg.sv
 ../../rtl/ctrl/msv_ctrl_pkg.sv
+../../rtl/ctrl/msv_cmd_exports.sv
 ../../rtl/ctrl/msv_cmd_jobs.sv
 msv_cmd_jobs_formal.sv

@@ -4,5 +4,6 @@ rtl/ctrl/msv_cmd_time.sv
 rtl/ctrl/msv_cmd_fetch.sv
 rtl/ctrl/msv_cmd_calc.sv
 rtl/ctrl/msv_cmd_admit.sv
+rtl/ctrl/msv_cmd_exports.sv
 rtl/ctrl/msv_cmd_jobs.sv
 rtl/ctrl/msv_cmd.sv

@@ -291,7 +291,7 @@ bind msv_cmd msv_cmd_chk u_msv_cmd_chk (
     .admit_jobs_valid(admit_jobs_valid),
     .admit_jobs_decision(admit_jobs_decision),
     .release_of_start(u_jobs.rel_release),
-    .exp_pend_overwrite(u_jobs.pend_overwrite),
+    .exp_pend_overwrite(u_jobs.u_exports.pend_overwrite),
     .desc_taken(u_fetch.rsp_ok),
     .dma_cmd_rec_rsp_valid_seen(u_jobs.rec_done),
     .dma_cmd_desc_rsp(dma_cmd_desc_rsp),

@@ -1,8 +1,8 @@
-// Job table of the taken jobs in admission order, with release, prefetch, exports and records.
+// Job table of the taken jobs in admission order, with release, prefetch and records.
 // Entries are written by admission and retired from the other end, so records leave in
-// admission order. Each admitted job is prefetched once its granules free, started on the
-// cycle the timebase equals its release, and its exports are requested on the producer
-// pulses and aborted when their bank reservation runs out.
+// admission order. Each admitted job is prefetched once its granules free and started on the
+// cycle the timebase equals its release. Its exports and their bank reservations are kept by
+// msv_cmd_exports, which also gives the job's wb_time.
 module msv_cmd_jobs
   import msv_pkg::*;
   import msv_ctrl_pkg::*;
@@ -63,13 +63,6 @@ module msv_cmd_jobs
 
   localparam int unsigned PTR_W = SLOT_W + 1;
   localparam int unsigned KINDS = 3;
-  localparam int unsigned TRACKERS = 2 * KINDS;
-  localparam int unsigned TRACKER_W = $clog2(TRACKERS);
-  // An export response reaches us 3 cycles after the B handshake of its last burst (the done
-  // flop in msv_dma_wr, then the in-flight count and the response flop in msv_dma_wsched).
-  // wb_time takes the timebase from that many cycles back, which stays exact across a jump.
-  // A stopped export has no such response and ends at its reservation end instead.
-  localparam int unsigned EXP_RSP_DELAY = 3;
 
   typedef enum logic [1:0] {
     REC_IDLE,
@@ -105,11 +98,7 @@ module msv_cmd_jobs
   logic [JOB_SLOTS-1:0][FLAGS_W-1:0] flags_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] start_time_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] finish_time_q;
-  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_time_q;
-  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] stop_time_q;
-  logic [TRACKERS-1:0][CYCLE_W-1:0] track_end_time;
   logic [CYCLE_W-1:0] ret_wb_time;
-  logic [EXP_RSP_DELAY-1:0][CYCLE_W-1:0] timebase_history_q;
   logic [JOB_SLOTS-1:0][K_W-1:0] rank_q;
   logic [JOB_SLOTS-1:0][NDEFL_W-1:0] ndefl_q;
 
@@ -146,28 +135,15 @@ module msv_cmd_jobs
   logic [SLOT_W-1:0] cancel_slot;
 
   // Exports
-  logic [TRACKERS-1:0] pend_q;
-  logic [TRACKERS-1:0][SLOT_W-1:0] pend_slot_q;
-  logic [TRACKERS-1:0] track_q;
-  logic [TRACKERS-1:0][SLOT_W-1:0] track_slot_q;
-  logic [TRACKERS-1:0][CYCLE_W-1:0] track_end_q;
-  logic [TRACKERS-1:0] pend_set;
-  logic [TRACKERS-1:0][SLOT_W-1:0] pend_set_slot;
-  // Observed only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic pend_overwrite;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic exp_valid_q;
-  logic [TRACKER_W-1:0] exp_index_q;
-  msv_exp_req_t exp_req_q;
-  logic exp_load;
-  logic [TRACKER_W-1:0] exp_pick;
-  logic exp_pick_valid;
-  logic [TRACKERS-1:0] track_responded;
-  logic [TRACKERS-1:0] track_expired;
-  logic [TRACKERS-1:0] track_drop;
-  logic abort_fire;
-  logic [TRACKER_W-1:0] abort_index;
+  logic [JOB_SLOTS-1:0] entry_bank;
+  logic [JOB_SLOTS-1:0][KINDS-1:0][CYCLE_W-1:0] entry_export_end;
+  msv_desc_t [JOB_SLOTS-1:0] entry_desc;
+  logic [JOB_SLOTS-1:0][RING_W-1:0] entry_ring;
+  logic [JOB_SLOTS-1:0][KINDS-1:0] exports_jobs_done;
+  logic [JOB_SLOTS-1:0] exports_jobs_bus_error;
+  logic [JOB_SLOTS-1:0] exports_jobs_overrun;
+  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] exports_jobs_wb_time;
+  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] exports_jobs_stop_time;
 
   // Records
   rec_state_e rec_state_q;
@@ -181,10 +157,6 @@ module msv_cmd_jobs
   assign rel_slot = rel_ptr_q[SLOT_W-1:0];
   assign pf_slot = pf_ptr_q[SLOT_W-1:0];
   assign ret_slot = ret_ptr_q[SLOT_W-1:0];
-
-  function automatic logic [TRACKER_W-1:0] tracker(input msv_export_e kind, input logic bank);
-    return TRACKER_W'({kind, bank});
-  endfunction
 
   // Job context as the compute stages see it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -281,145 +253,49 @@ module msv_cmd_jobs
   assign cmd_dma_pf_cancel_valid = |cancel_need;
   assign cmd_dma_pf_cancel_slot  = cancel_slot;
 
-  // Export requests on the producer pulses
+  // Exports
   always_comb begin
-    pend_set = '0;
-    pend_set_slot = '0;
-    if (gram_hh_start && exp_need_q[gram_hh_job.slot][EXPORT_GRAM]) begin
-      pend_set[tracker(EXPORT_GRAM, entry_q[gram_hh_job.slot].seq[0])] = 1'b1;
-      pend_set_slot[tracker(EXPORT_GRAM, entry_q[gram_hh_job.slot].seq[0])] = gram_hh_job.slot;
-    end
-    if (back_ub_start && exp_need_q[back_ub_job.slot][EXPORT_SV]) begin
-      pend_set[tracker(EXPORT_SV, entry_q[back_ub_job.slot].seq[0])] = 1'b1;
-      pend_set_slot[tracker(EXPORT_SV, entry_q[back_ub_job.slot].seq[0])] = back_ub_job.slot;
-    end
-    if (ub_cmd_done && exp_need_q[ub_cmd_job.slot][EXPORT_U]) begin
-      pend_set[tracker(EXPORT_U, entry_q[ub_cmd_job.slot].seq[0])] = 1'b1;
-      pend_set_slot[tracker(EXPORT_U, entry_q[ub_cmd_job.slot].seq[0])] = ub_cmd_job.slot;
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      entry_bank[s] = entry_q[s].seq[0];
+      entry_export_end[s] = entry_q[s].export_end;
+      entry_desc[s] = entry_q[s].desc;
+      entry_ring[s] = entry_q[s].ring;
     end
   end
 
-  assign pend_overwrite = |(pend_set & pend_q);
-
-  // Reservation end of each bank in use. A response releases a bank only when it comes from the
-  // job that holds it, because an older export of the same bank that overran can still be
-  // answering after the bank has passed to a newer job.
-  always_comb begin
-    for (int i = 0; i < TRACKERS; i++) begin
-      track_responded[i] = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == track_slot_q[i]) &&
-          (tracker(dma_cmd_exp_rsp.kind, entry_q[dma_cmd_exp_rsp.slot].seq[0]) == TRACKER_W'(i));
-      track_expired[i] = track_q[i] && cycle_ge(time_now, track_end_q[i]) && !track_responded[i];
-      track_drop[i] = track_expired[i] && pend_q[i] && !(exp_valid_q && (exp_index_q == TRACKER_W'(i)));
-    end
-    abort_fire  = 1'b0;
-    abort_index = '0;
-    for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (track_expired[i] && !pend_q[i]) begin
-        abort_fire  = 1'b1;
-        abort_index = TRACKER_W'(i);
-      end
-    end
-  end
-
-  // Reservation ends on the timebase, for the wb_time of a stopped export
-  always_comb begin
-    for (int i = 0; i < TRACKERS; i++) begin
-      track_end_time[i] = track_end_q[i] + (timebase - time_now);
-    end
-  end
-
-  assign cmd_dma_exp_abort_valid = abort_fire;
-  assign cmd_dma_exp_abort.kind  = msv_export_e'(abort_index[TRACKER_W-1:1]);
-  assign cmd_dma_exp_abort.bank  = abort_index[0];
-
-  // One request presented at a time, lowest tracker first
-  always_comb begin
-    exp_pick_valid = 1'b0;
-    exp_pick = '0;
-    for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (pend_q[i] && !track_drop[i]) begin
-        exp_pick_valid = 1'b1;
-        exp_pick = TRACKER_W'(i);
-      end
-    end
-  end
-
-  assign exp_load = exp_pick_valid && (!exp_valid_q || dma_cmd_exp_req_ready)
-      && !(exp_valid_q && (exp_index_q == exp_pick));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exp_valid_q <= 1'b0;
-      exp_index_q <= '0;
-      pend_q <= '0;
-      pend_slot_q <= '0;
-      track_q <= '0;
-      track_slot_q <= '0;
-    end else begin
-      if (exp_load) begin
-        exp_valid_q <= 1'b1;
-        exp_index_q <= exp_pick;
-      end else if (exp_valid_q && dma_cmd_exp_req_ready) begin
-        exp_valid_q <= 1'b0;
-      end
-      for (int i = 0; i < TRACKERS; i++) begin
-        logic accepted;
-        logic responded;
-        accepted  = exp_valid_q && dma_cmd_exp_req_ready && (exp_index_q == TRACKER_W'(i));
-        responded = track_responded[i];
-        if (pend_set[i]) begin
-          pend_q[i] <= 1'b1;
-          pend_slot_q[i] <= pend_set_slot[i];
-          track_q[i] <= 1'b1;
-          track_slot_q[i] <= pend_set_slot[i];
-        end else begin
-          if (accepted || track_drop[i]) pend_q[i] <= 1'b0;
-          if (responded || track_drop[i] || (abort_fire && (abort_index == TRACKER_W'(i))))
-            track_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < TRACKERS; i++) begin
-      if (pend_set[i]) begin
-        track_end_q[i] <= entry_q[pend_set_slot[i]].export_end[i>>1];
-      end
-    end
-    if (exp_load) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      /* verilator lint_off UNUSEDSIGNAL */
-      entry_t e;
-      /* verilator lint_on UNUSEDSIGNAL */
-      /* verilator lint_on UNUSEDSIGNAL */
-      msv_export_e kind;
-      e = entry_q[pend_slot_q[exp_pick]];
-      kind = msv_export_e'(exp_pick[TRACKER_W-1:1]);
-      exp_req_q <= '0;
-      exp_req_q.slot <= pend_slot_q[exp_pick];
-      exp_req_q.ring <= e.ring;
-      exp_req_q.kind <= kind;
-      exp_req_q.bank <= exp_pick[0];
-      exp_req_q.m <= M_W'(e.desc.m);
-      exp_req_q.k <= K_W'(e.desc.k);
-      exp_req_q.t <= K_W'(e.desc.t);
-      exp_req_q.want_sigma <= e.desc.out_mask[OUT_SIGMA];
-      exp_req_q.want_v <= e.desc.out_mask[OUT_V];
-      exp_req_q.u_int16 <= e.desc.u_int16;
-      unique case (kind)
-        EXPORT_GRAM: exp_req_q.addr <= e.desc.gram_addr;
-        EXPORT_SV:   exp_req_q.addr <= e.desc.sv_addr;
-        default: begin
-          exp_req_q.addr  <= e.desc.u_addr;
-          exp_req_q.pitch <= e.desc.u_stride;
-        end
-      endcase
-    end
-  end
-
-  assign cmd_dma_exp_req = exp_req_q;
-  assign cmd_dma_exp_req_valid = exp_valid_q;
+  msv_cmd_exports #(
+      .KINDS(KINDS)
+  ) u_exports (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .timebase               (timebase),
+      .time_now               (time_now),
+      .jobs_exports_alloc     (admit_jobs_valid),
+      .jobs_exports_alloc_slot(alloc_slot),
+      .jobs_exports_need      (exp_need_q),
+      .jobs_exports_bank      (entry_bank),
+      .jobs_exports_end       (entry_export_end),
+      .jobs_exports_desc      (entry_desc),
+      .jobs_exports_ring      (entry_ring),
+      .exports_jobs_done      (exports_jobs_done),
+      .exports_jobs_bus_error (exports_jobs_bus_error),
+      .exports_jobs_overrun   (exports_jobs_overrun),
+      .exports_jobs_wb_time   (exports_jobs_wb_time),
+      .exports_jobs_stop_time (exports_jobs_stop_time),
+      .gram_hh_start          (gram_hh_start),
+      .gram_hh_job            (gram_hh_job),
+      .back_ub_start          (back_ub_start),
+      .back_ub_job            (back_ub_job),
+      .ub_cmd_done            (ub_cmd_done),
+      .ub_cmd_job             (ub_cmd_job),
+      .cmd_dma_exp_req        (cmd_dma_exp_req),
+      .cmd_dma_exp_req_valid  (cmd_dma_exp_req_valid),
+      .dma_cmd_exp_req_ready  (dma_cmd_exp_req_ready),
+      .cmd_dma_exp_abort      (cmd_dma_exp_abort),
+      .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
+      .dma_cmd_exp_rsp        (dma_cmd_exp_rsp),
+      .dma_cmd_exp_rsp_valid  (dma_cmd_exp_rsp_valid)
+  );
 
   // Retirement of the oldest entry
   assign ret_ran = started_q[ret_slot];
@@ -446,8 +322,8 @@ module msv_cmd_jobs
     logic [FLAGS_W-1:0] flags;
     e = entry_q[ret_slot];
     flags = flags_q[ret_slot];
-    ret_wb_time = (stop_time_q[ret_slot] > wb_time_q[ret_slot]) ? stop_time_q[ret_slot]
-                                                                : wb_time_q[ret_slot];
+    ret_wb_time = (exports_jobs_stop_time[ret_slot] > exports_jobs_wb_time[ret_slot]) ?
+        exports_jobs_stop_time[ret_slot] : exports_jobs_wb_time[ret_slot];
     if (ret_ran && (e.deadline_time != '0) && (ret_wb_time > e.deadline_time)) begin
       flags[FLAG_DEADLINE_MISS] = 1'b1;
     end
@@ -524,7 +400,7 @@ module msv_cmd_jobs
       end
     end
     if (dma_cmd_pf_rsp_valid && dma_cmd_pf_rsp.bus_error) jobs_irq_set[IRQ_BUS_ERROR] = 1'b1;
-    if (dma_cmd_exp_rsp_valid && dma_cmd_exp_rsp.bus_error) jobs_irq_set[IRQ_BUS_ERROR] = 1'b1;
+    if (|exports_jobs_bus_error) jobs_irq_set[IRQ_BUS_ERROR] = 1'b1;
     if (rec_done && dma_cmd_rec_rsp.bus_error) jobs_irq_set[IRQ_BUS_ERROR] = 1'b1;
   end
 
@@ -603,35 +479,16 @@ module msv_cmd_jobs
 
           // Export completion, a dropped request counts as done
           for (int k = 0; k < KINDS; k++) begin
-            if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot)
-                && (dma_cmd_exp_rsp.kind == msv_export_e'(k))) begin
-              exp_done_q[s][k] <= 1'b1;
-            end
-          end
-          for (int i = 0; i < TRACKERS; i++) begin
-            if (track_drop[i] && (pend_slot_q[i] == slot)) exp_done_q[s][i>>1] <= 1'b1;
+            if (exports_jobs_done[s][k]) exp_done_q[s][k] <= 1'b1;
           end
 
           // Flags
           if (time_jump && valid_q[s] && started_q[s]) flags_q[s][FLAG_TIMEBASE_JUMP] <= 1'b1;
-          if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot)) begin
-            if (dma_cmd_exp_rsp.bus_error) flags_q[s][FLAG_WRITE_BUS_ERROR] <= 1'b1;
-            if (dma_cmd_exp_rsp.overrun) flags_q[s][FLAG_WRITE_OVERRUN] <= 1'b1;
-          end
-          for (int i = 0; i < TRACKERS; i++) begin
-            if ((track_drop[i] || (abort_fire && (abort_index == TRACKER_W'(i))))
-                && (track_slot_q[i] == slot)) begin
-              flags_q[s][FLAG_WRITE_OVERRUN] <= 1'b1;
-            end
-          end
+          if (exports_jobs_bus_error[s]) flags_q[s][FLAG_WRITE_BUS_ERROR] <= 1'b1;
+          if (exports_jobs_overrun[s]) flags_q[s][FLAG_WRITE_OVERRUN] <= 1'b1;
         end
       end
     end
-  end
-
-  // Timebase of the last cycles
-  always_ff @(posedge clk) begin
-    timebase_history_q <= {timebase_history_q[EXP_RSP_DELAY-2:0], timebase};
   end
 
   // Entry data
@@ -657,8 +514,6 @@ module msv_cmd_jobs
         entry_q[s].trunc_frac <= dec.trunc_frac;
         start_time_q[s] <= '0;
         finish_time_q[s] <= '0;
-        wb_time_q[s] <= '0;
-        stop_time_q[s] <= '0;
         rank_q[s] <= '0;
         ndefl_q[s] <= '0;
       end else begin
@@ -667,17 +522,6 @@ module msv_cmd_jobs
           finish_time_q[s] <= timebase;
           rank_q[s] <= ub_cmd_job.rank;
           ndefl_q[s] <= ub_cmd_job.ndefl;
-          if (exp_need_q[s] == '0) wb_time_q[s] <= timebase;
-        end
-        if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot) && !dma_cmd_exp_rsp.stopped)
-        begin
-          wb_time_q[s] <= timebase_history_q[EXP_RSP_DELAY-1];
-        end
-        for (int i = 0; i < TRACKERS; i++) begin
-          if ((track_drop[i] || (abort_fire && (abort_index == TRACKER_W'(i))))
-              && (track_slot_q[i] == slot)) begin
-            stop_time_q[s] <= track_end_time[i];
-          end
         end
       end
     end

@@ -1,0 +1,278 @@
+// Export requests and bank reservations of the job table, with the write-back time of each job.
+// A producer pulse sets a pending request on its tracker (export kind and bank), and the
+// requests go to msv_dma one at a time. Each tracker holds its bank until the export answers
+// or the reservation end passes, when the export is aborted or, if never sent, dropped.
+module msv_cmd_exports
+  import msv_pkg::*;
+  import msv_ctrl_pkg::*;
+#(
+    parameter int unsigned KINDS = 3
+) (
+    // Struct ports are shared, and this module reads only some of their fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic           [  CYCLE_W-1:0]                           timebase,
+    input  logic           [  CYCLE_W-1:0]                           time_now,
+    // Job table
+    input  logic                                                     jobs_exports_alloc,
+    input  logic           [   SLOT_W-1:0]                           jobs_exports_alloc_slot,
+    input  logic           [JOB_SLOTS-1:0][  KINDS-1:0]              jobs_exports_need,
+    input  logic           [JOB_SLOTS-1:0]                           jobs_exports_bank,
+    input  logic           [JOB_SLOTS-1:0][  KINDS-1:0][CYCLE_W-1:0] jobs_exports_end,
+    input  msv_desc_t      [JOB_SLOTS-1:0]                           jobs_exports_desc,
+    input  logic           [JOB_SLOTS-1:0][ RING_W-1:0]              jobs_exports_ring,
+    output logic           [JOB_SLOTS-1:0][  KINDS-1:0]              exports_jobs_done,
+    output logic           [JOB_SLOTS-1:0]                           exports_jobs_bus_error,
+    output logic           [JOB_SLOTS-1:0]                           exports_jobs_overrun,
+    output logic           [JOB_SLOTS-1:0][CYCLE_W-1:0]              exports_jobs_wb_time,
+    output logic           [JOB_SLOTS-1:0][CYCLE_W-1:0]              exports_jobs_stop_time,
+    // Stages
+    input  logic                                                     gram_hh_start,
+    input  msv_job_t                                                 gram_hh_job,
+    input  logic                                                     back_ub_start,
+    input  msv_job_t                                                 back_ub_job,
+    input  logic                                                     ub_cmd_done,
+    input  msv_job_t                                                 ub_cmd_job,
+    // msv_dma
+    output msv_exp_req_t                                             cmd_dma_exp_req,
+    output logic                                                     cmd_dma_exp_req_valid,
+    input  logic                                                     dma_cmd_exp_req_ready,
+    output msv_exp_abort_t                                           cmd_dma_exp_abort,
+    output logic                                                     cmd_dma_exp_abort_valid,
+    input  msv_exp_rsp_t                                             dma_cmd_exp_rsp,
+    input  logic                                                     dma_cmd_exp_rsp_valid
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned TRACKERS = 2 * KINDS;
+  localparam int unsigned TRACKER_W = $clog2(TRACKERS);
+  // An export response reaches us 3 cycles after the B handshake of its last burst (the done
+  // flop in msv_dma_wr, then the in-flight count and the response flop in msv_dma_wsched).
+  // wb_time takes the timebase from that many cycles back, which stays exact across a jump.
+  // A stopped export has no such response and ends at its reservation end instead.
+  localparam int unsigned EXP_RSP_DELAY = 3;
+
+  logic [TRACKERS-1:0] pend_q;
+  logic [TRACKERS-1:0][SLOT_W-1:0] pend_slot_q;
+  logic [TRACKERS-1:0] track_q;
+  logic [TRACKERS-1:0][SLOT_W-1:0] track_slot_q;
+  logic [TRACKERS-1:0][CYCLE_W-1:0] track_end_q;
+  logic [TRACKERS-1:0] pend_set;
+  logic [TRACKERS-1:0][SLOT_W-1:0] pend_set_slot;
+  // Observed only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pend_overwrite;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic exp_valid_q;
+  logic [TRACKER_W-1:0] exp_index_q;
+  msv_exp_req_t exp_req_q;
+  logic exp_load;
+  logic [TRACKER_W-1:0] exp_pick;
+  logic exp_pick_valid;
+  logic [TRACKERS-1:0] track_responded;
+  logic [TRACKERS-1:0] track_expired;
+  logic [TRACKERS-1:0] track_drop;
+  logic [TRACKERS-1:0] track_stop;
+  logic abort_fire;
+  logic [TRACKER_W-1:0] abort_index;
+  logic [TRACKERS-1:0][CYCLE_W-1:0] track_end_time;
+  logic [EXP_RSP_DELAY-1:0][CYCLE_W-1:0] timebase_history_q;
+  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_time_q;
+  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] stop_time_q;
+
+  function automatic logic [TRACKER_W-1:0] tracker(input msv_export_e kind, input logic bank);
+    return TRACKER_W'({kind, bank});
+  endfunction
+
+  // Requests on the producer pulses
+  always_comb begin
+    pend_set = '0;
+    pend_set_slot = '0;
+    if (gram_hh_start && jobs_exports_need[gram_hh_job.slot][EXPORT_GRAM]) begin
+      pend_set[tracker(EXPORT_GRAM, jobs_exports_bank[gram_hh_job.slot])] = 1'b1;
+      pend_set_slot[tracker(EXPORT_GRAM, jobs_exports_bank[gram_hh_job.slot])] = gram_hh_job.slot;
+    end
+    if (back_ub_start && jobs_exports_need[back_ub_job.slot][EXPORT_SV]) begin
+      pend_set[tracker(EXPORT_SV, jobs_exports_bank[back_ub_job.slot])] = 1'b1;
+      pend_set_slot[tracker(EXPORT_SV, jobs_exports_bank[back_ub_job.slot])] = back_ub_job.slot;
+    end
+    if (ub_cmd_done && jobs_exports_need[ub_cmd_job.slot][EXPORT_U]) begin
+      pend_set[tracker(EXPORT_U, jobs_exports_bank[ub_cmd_job.slot])] = 1'b1;
+      pend_set_slot[tracker(EXPORT_U, jobs_exports_bank[ub_cmd_job.slot])] = ub_cmd_job.slot;
+    end
+  end
+
+  assign pend_overwrite = |(pend_set & pend_q);
+
+  // Reservation end of each bank in use. A response releases a bank only when it comes from the
+  // job that holds it, because an older export of the same bank that overran can still be
+  // answering after the bank has passed to a newer job.
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      track_responded[i] = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == track_slot_q[i]) &&
+          (tracker(dma_cmd_exp_rsp.kind, jobs_exports_bank[dma_cmd_exp_rsp.slot]) == TRACKER_W'(i));
+      track_expired[i] = track_q[i] && cycle_ge(time_now, track_end_q[i]) && !track_responded[i];
+      track_drop[i] = track_expired[i] && pend_q[i] && !(exp_valid_q && (exp_index_q == TRACKER_W'(i)));
+    end
+    abort_fire  = 1'b0;
+    abort_index = '0;
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (track_expired[i] && !pend_q[i]) begin
+        abort_fire  = 1'b1;
+        abort_index = TRACKER_W'(i);
+      end
+    end
+    for (int i = 0; i < TRACKERS; i++) begin
+      track_stop[i] = track_drop[i] || (abort_fire && (abort_index == TRACKER_W'(i)));
+    end
+  end
+
+  // Reservation ends on the timebase, for the wb_time of a stopped export
+  always_comb begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      track_end_time[i] = track_end_q[i] + (timebase - time_now);
+    end
+  end
+
+  assign cmd_dma_exp_abort_valid = abort_fire;
+  assign cmd_dma_exp_abort.kind  = msv_export_e'(abort_index[TRACKER_W-1:1]);
+  assign cmd_dma_exp_abort.bank  = abort_index[0];
+
+  // One request presented at a time, lowest tracker first
+  always_comb begin
+    exp_pick_valid = 1'b0;
+    exp_pick = '0;
+    for (int i = TRACKERS - 1; i >= 0; i--) begin
+      if (pend_q[i] && !track_drop[i]) begin
+        exp_pick_valid = 1'b1;
+        exp_pick = TRACKER_W'(i);
+      end
+    end
+  end
+
+  assign exp_load = exp_pick_valid && (!exp_valid_q || dma_cmd_exp_req_ready)
+      && !(exp_valid_q && (exp_index_q == exp_pick));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_valid_q <= 1'b0;
+      exp_index_q <= '0;
+      pend_q <= '0;
+      pend_slot_q <= '0;
+      track_q <= '0;
+      track_slot_q <= '0;
+    end else begin
+      if (exp_load) begin
+        exp_valid_q <= 1'b1;
+        exp_index_q <= exp_pick;
+      end else if (exp_valid_q && dma_cmd_exp_req_ready) begin
+        exp_valid_q <= 1'b0;
+      end
+      for (int i = 0; i < TRACKERS; i++) begin
+        logic accepted;
+        logic responded;
+        accepted  = exp_valid_q && dma_cmd_exp_req_ready && (exp_index_q == TRACKER_W'(i));
+        responded = track_responded[i];
+        if (pend_set[i]) begin
+          pend_q[i] <= 1'b1;
+          pend_slot_q[i] <= pend_set_slot[i];
+          track_q[i] <= 1'b1;
+          track_slot_q[i] <= pend_set_slot[i];
+        end else begin
+          if (accepted || track_drop[i]) pend_q[i] <= 1'b0;
+          if (responded || track_stop[i]) track_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (pend_set[i]) begin
+        track_end_q[i] <= jobs_exports_end[pend_set_slot[i]][i>>1];
+      end
+    end
+    if (exp_load) begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      msv_desc_t   d;
+      /* verilator lint_on UNUSEDSIGNAL */
+      msv_export_e kind;
+      d = jobs_exports_desc[pend_slot_q[exp_pick]];
+      kind = msv_export_e'(exp_pick[TRACKER_W-1:1]);
+      exp_req_q <= '0;
+      exp_req_q.slot <= pend_slot_q[exp_pick];
+      exp_req_q.ring <= jobs_exports_ring[pend_slot_q[exp_pick]];
+      exp_req_q.kind <= kind;
+      exp_req_q.bank <= exp_pick[0];
+      exp_req_q.m <= M_W'(d.m);
+      exp_req_q.k <= K_W'(d.k);
+      exp_req_q.t <= K_W'(d.t);
+      exp_req_q.want_sigma <= d.out_mask[OUT_SIGMA];
+      exp_req_q.want_v <= d.out_mask[OUT_V];
+      exp_req_q.u_int16 <= d.u_int16;
+      unique case (kind)
+        EXPORT_GRAM: exp_req_q.addr <= d.gram_addr;
+        EXPORT_SV:   exp_req_q.addr <= d.sv_addr;
+        default: begin
+          exp_req_q.addr  <= d.u_addr;
+          exp_req_q.pitch <= d.u_stride;
+        end
+      endcase
+    end
+  end
+
+  assign cmd_dma_exp_req = exp_req_q;
+  assign cmd_dma_exp_req_valid = exp_valid_q;
+
+  // Completion and flags of each job, a dropped request counts as done
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      logic rsp_here;
+      rsp_here = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == SLOT_W'(s));
+      for (int k = 0; k < KINDS; k++) begin
+        exports_jobs_done[s][k] = rsp_here && (dma_cmd_exp_rsp.kind == msv_export_e'(k));
+      end
+      for (int i = 0; i < TRACKERS; i++) begin
+        if (track_drop[i] && (pend_slot_q[i] == SLOT_W'(s))) exports_jobs_done[s][i>>1] = 1'b1;
+      end
+      exports_jobs_bus_error[s] = rsp_here && dma_cmd_exp_rsp.bus_error;
+      exports_jobs_overrun[s]   = rsp_here && dma_cmd_exp_rsp.overrun;
+      for (int i = 0; i < TRACKERS; i++) begin
+        if (track_stop[i] && (track_slot_q[i] == SLOT_W'(s))) exports_jobs_overrun[s] = 1'b1;
+      end
+    end
+  end
+
+  // Timebase of the last cycles
+  always_ff @(posedge clk) begin
+    timebase_history_q <= {timebase_history_q[EXP_RSP_DELAY-2:0], timebase};
+  end
+
+  // Write-back time of each job
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      logic [SLOT_W-1:0] slot;
+      slot = SLOT_W'(s);
+      if (jobs_exports_alloc && (jobs_exports_alloc_slot == slot)) begin
+        wb_time_q[s]   <= '0;
+        stop_time_q[s] <= '0;
+      end else begin
+        if (ub_cmd_done && (ub_cmd_job.slot == slot) && (jobs_exports_need[s] == '0)) begin
+          wb_time_q[s] <= timebase;
+        end
+        if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot) && !dma_cmd_exp_rsp.stopped)
+        begin
+          wb_time_q[s] <= timebase_history_q[EXP_RSP_DELAY-1];
+        end
+        for (int i = 0; i < TRACKERS; i++) begin
+          if (track_stop[i] && (track_slot_q[i] == slot)) stop_time_q[s] <= track_end_time[i];
+        end
+      end
+    end
+  end
+
+  assign exports_jobs_wb_time   = wb_time_q;
+  assign exports_jobs_stop_time = stop_time_q;
+
+endmodule
