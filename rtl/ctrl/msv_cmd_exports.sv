@@ -26,7 +26,6 @@ module msv_cmd_exports
     output logic           [JOB_SLOTS-1:0]                           exports_jobs_bus_error,
     output logic           [JOB_SLOTS-1:0]                           exports_jobs_overrun,
     output logic           [JOB_SLOTS-1:0][CYCLE_W-1:0]              exports_jobs_wb_time,
-    output logic           [JOB_SLOTS-1:0][CYCLE_W-1:0]              exports_jobs_stop_time,
     // Stages
     input  logic                                                     gram_hh_start,
     input  msv_job_t                                                 gram_hh_job,
@@ -78,8 +77,13 @@ module msv_cmd_exports
   logic [TRACKER_W-1:0] abort_index;
   logic [TRACKERS-1:0][CYCLE_W-1:0] track_end_time;
   logic [EXP_RSP_DELAY-1:0][CYCLE_W-1:0] timebase_history_q;
+  logic [JOB_SLOTS-1:0] wb_seen_q;
+  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_cycle_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_time_q;
-  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] stop_time_q;
+  logic [CYCLE_W-1:0] rsp_cycle;
+  logic [JOB_SLOTS-1:0] end_seen;
+  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] end_cycle;
+  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] end_time;
 
   function automatic logic [TRACKER_W-1:0] tracker(input msv_export_e kind, input logic bank);
     return TRACKER_W'({kind, bank});
@@ -249,30 +253,74 @@ module msv_cmd_exports
     timebase_history_q <= {timebase_history_q[EXP_RSP_DELAY-2:0], timebase};
   end
 
-  // Write-back time of each job
-  always_ff @(posedge clk) begin
+  // Latest export end of each job. Ends are ordered on the internal counter and keep the
+  // timebase of their own cycle, because a backward timebase jump between two ends would make
+  // the earlier one look later by its timebase value.
+  assign rsp_cycle = time_now - CYCLE_W'(EXP_RSP_DELAY);
+
+  always_comb begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
-      logic [SLOT_W-1:0] slot;
-      slot = SLOT_W'(s);
-      if (jobs_exports_alloc && (jobs_exports_alloc_slot == slot)) begin
-        wb_time_q[s]   <= '0;
-        stop_time_q[s] <= '0;
-      end else begin
-        if (ub_cmd_done && (ub_cmd_job.slot == slot) && (jobs_exports_need[s] == '0)) begin
-          wb_time_q[s] <= timebase;
-        end
-        if (dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == slot) && !dma_cmd_exp_rsp.stopped)
-        begin
-          wb_time_q[s] <= timebase_history_q[EXP_RSP_DELAY-1];
-        end
-        for (int i = 0; i < TRACKERS; i++) begin
-          if (track_stop[i] && (track_slot_q[i] == slot)) stop_time_q[s] <= track_end_time[i];
+      logic rsp_end;
+      end_seen[s]  = wb_seen_q[s];
+      end_cycle[s] = wb_cycle_q[s];
+      end_time[s]  = wb_time_q[s];
+
+      // Finish of a job without exports
+      if (ub_cmd_done && (ub_cmd_job.slot == SLOT_W'(s)) && (jobs_exports_need[s] == '0)) begin
+        end_seen[s]  = 1'b1;
+        end_cycle[s] = time_now;
+        end_time[s]  = timebase;
+      end
+
+      // Last write response, three cycles back
+      rsp_end = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == SLOT_W'(s))
+          && !dma_cmd_exp_rsp.stopped;
+      if (rsp_end && (!end_seen[s] || cycle_ge(rsp_cycle, end_cycle[s]))) begin
+        end_seen[s]  = 1'b1;
+        end_cycle[s] = rsp_cycle;
+        end_time[s]  = timebase_history_q[EXP_RSP_DELAY-1];
+      end
+
+      // Reservation end of a stopped export
+      for (int k = 0; k < KINDS; k++) begin
+        logic [TRACKER_W-1:0] t;
+        logic stop_end;
+        t = tracker(msv_export_e'(k), jobs_exports_bank[s]);
+        stop_end = track_stop[t] && (track_slot_q[t] == SLOT_W'(s));
+        if (stop_end && (!end_seen[s] || cycle_ge(track_end_q[t], end_cycle[s]))) begin
+          end_seen[s]  = 1'b1;
+          end_cycle[s] = track_end_q[t];
+          end_time[s]  = track_end_time[t];
         end
       end
     end
   end
 
-  assign exports_jobs_wb_time   = wb_time_q;
-  assign exports_jobs_stop_time = stop_time_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_seen_q <= '0;
+    end else begin
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (jobs_exports_alloc && (jobs_exports_alloc_slot == SLOT_W'(s))) begin
+          wb_seen_q[s] <= 1'b0;
+        end else begin
+          wb_seen_q[s] <= end_seen[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      if (jobs_exports_alloc && (jobs_exports_alloc_slot == SLOT_W'(s))) begin
+        wb_time_q[s] <= '0;
+      end else if (end_seen[s]) begin
+        wb_cycle_q[s] <= end_cycle[s];
+        wb_time_q[s]  <= end_time[s];
+      end
+    end
+  end
+
+  assign exports_jobs_wb_time = wb_time_q;
 
 endmodule

@@ -143,7 +143,6 @@ module msv_cmd_jobs
   logic [JOB_SLOTS-1:0] exports_jobs_bus_error;
   logic [JOB_SLOTS-1:0] exports_jobs_overrun;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] exports_jobs_wb_time;
-  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] exports_jobs_stop_time;
 
   // Records
   rec_state_e rec_state_q;
@@ -281,7 +280,6 @@ module msv_cmd_jobs
       .exports_jobs_bus_error (exports_jobs_bus_error),
       .exports_jobs_overrun   (exports_jobs_overrun),
       .exports_jobs_wb_time   (exports_jobs_wb_time),
-      .exports_jobs_stop_time (exports_jobs_stop_time),
       .gram_hh_start          (gram_hh_start),
       .gram_hh_job            (gram_hh_job),
       .back_ub_start          (back_ub_start),
@@ -322,8 +320,7 @@ module msv_cmd_jobs
     logic [FLAGS_W-1:0] flags;
     e = entry_q[ret_slot];
     flags = flags_q[ret_slot];
-    ret_wb_time = (exports_jobs_stop_time[ret_slot] > exports_jobs_wb_time[ret_slot]) ?
-        exports_jobs_stop_time[ret_slot] : exports_jobs_wb_time[ret_slot];
+    ret_wb_time = exports_jobs_wb_time[ret_slot];
     if (ret_ran && (e.deadline_time != '0) && (ret_wb_time > e.deadline_time)) begin
       flags[FLAG_DEADLINE_MISS] = 1'b1;
     end
