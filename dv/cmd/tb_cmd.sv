@@ -722,10 +722,12 @@ module tb_cmd;
 
   `include "tb_cmd_tests.svh"
   `include "tb_cmd_admit_tests.svh"
+  `include "tb_cmd_review_tests.svh"
 
   initial begin
     $display("tb_cmd: start");
     run_all();
+    run_review();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
