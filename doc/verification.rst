@@ -681,25 +681,83 @@ Assertions in the testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The bound checker ``rtl/ctrl/msv_cmd_chk.sv`` runs in Verilator with every
-msv_cmd test. It holds concurrent assertions for the record order of every
-decision and of each ring, for the deadline flag, for the release cycle of
-stage 1, for the count of descriptors held in heads and the job table, and
-for the limit of eight job slots. The following harness properties have no
-concurrent assertion there yet:
+msv_cmd unit test and every top-level run. Its concurrent assertions hold
+the properties of the three formal harnesses, so what the bounded proofs
+check over 10 to 20 cycles is also checked over the whole of every
+simulation:
 
-* stage 1 starts at most once per job, and only for a job in the table
-* the record of a job that ran has its start time equal to its release
+* every request to msv_dma holds its payload until it is accepted, and a
+  new export request never lands on one still waiting for its turn
+* stage 1 starts only in the cycle the timebase equals the job's release,
+  at most once per job and only for a job in the table
+* records leave in decision order over all rings and in the order taken
+  within each ring, each decision exactly once
+* a record carries DEADLINE_MISS exactly when the job ran, has a deadline
+  and its wb_time is later than deadline_time, and a job that ran has its
+  start time equal to its release
 * a head register holds the last descriptor taken for its ring until its
-  decision
-* the job slots taken equal the heads plus the jobs not yet recorded, and
-  the completion ring places equal the records owed per ring
-* only a head that is there is taken
-* an admitted job has its parameters in range
-* the stage spacing of an admitted schedule (the checker compares only
-  the span from stage 1 to the end of stage 5 with the total latency)
-* the reservations of an admitted schedule (the checker checks that each
-  stage is free when a job arrives at its ports, which is a consequence)
-* the prefetch room of the release
+  decision, and only a head that is there is taken
+* every taken descriptor is held once, in a head register or the job
+  table, the job slots taken equal the heads plus the jobs without a
+  record and never exceed eight, and the completion places of each ring
+  equal its heads plus its jobs without a record
+* an admitted job has its parameters in range, its stages start one
+  schedule-table latency apart from its release on the internal counter,
+  each stage and its D&C engine start no earlier than their reservations,
+  and its release lies at least PREFETCH_ALLOW + 32 cycles after its
+  check, with the PREFETCH_ALLOW that the check read
+* each compute stage takes a job only when free and hands it on exactly
+  at its latency
+
+Two properties of the fetch harness stay in the ``fetch bmc`` proof alone:
+a stale-read flag is set only while its ring's read is in flight, and a
+head is in its reading state exactly while its read is in flight.
+
+Every assertion written for the harness properties was made to fire, by
+a fault placed in a scratch copy of the RTL and selected with a plusarg
+of the unit testbench. None of those faults is kept in the tree. The
+fault and the msv_cmd unit test in which the assertion fired are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Fault in the scratch copy
+     - Fired in
+   * - Stage 1 once per job, only for a job in the table
+     - a stage 1 pulse with no job released (``msv_cmd_jobs``)
+     - ``registers``
+   * - A job that ran started on its release
+     - start time of the record one cycle late
+     - ``basic``
+   * - A head holds the last descriptor taken
+     - tag of a landed head changed (``msv_cmd_fetch``)
+     - ``basic``
+   * - A head register is there exactly while its descriptor is taken
+     - a failed fetch fills the head register (``msv_cmd_fetch``)
+     - ``fetch failures``
+   * - Completion places equal heads plus jobs without a record
+     - a fetch decision counted twice in the ring's places
+     - ``basic``
+   * - Job slots equal heads plus jobs without a record
+     - the first fetch decision counted twice in the job slots
+     - ``basic``
+   * - Only a head that is there is taken
+     - a take with no head (``msv_cmd_admit``)
+     - ``registers``
+   * - An admitted job has its parameters in range
+     - T > K accepted by the parameter check
+     - ``param errors``
+   * - Stage spacing of an admitted schedule
+     - stage 3 start of the candidate one cycle late
+     - ``basic``
+   * - Reservations of an admitted schedule
+     - a stage 1 up to 100 cycles before its reservation accepted
+     - ``own boundaries``
+   * - Prefetch room of the release
+     - the lead left out of the candidate's check
+     - ``lead boundary``
 
 Continuous integration
 ----------------------
