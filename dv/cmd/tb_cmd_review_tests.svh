@@ -4,7 +4,7 @@
   // Write-latency allowance and window of the register table after reset
   localparam longint unsigned REVIEW_WRITE_ALLOW = 256;
   localparam longint unsigned REVIEW_WINDOW = 8192;
-  // Bursts per write response and drain cycles per burst (Admission)
+  // Drain cycles of one write burst (Admission)
   localparam longint unsigned REVIEW_BURST_DRAIN = 112;
   // Check delays of the Admission section: a window head is checked when the timebase equals
   // R - ADMIT_WINDOW + 7, a head that lands 9 cycles after its last read beat
