@@ -338,23 +338,100 @@
     wr(R_ADMIT_WINDOW, 32'(REVIEW_WINDOW));
   endtask
 
-  task automatic test_tail_at_selection();
+  // A record response that frees a job slot for ring 1, around the same selection. Every job
+  // slot is held by the ring 0 head and seven jobs of ring 1 whose records wait for their
+  // write responses, so the eighth descriptor of ring 1 waits for a slot. The first response
+  // is placed in the cycle with timebase e + offset.
+  task automatic record_at_selection(input int offset, output bit admitted);
+    job_desc_t filler[7];
+    job_desc_t waiting;
+    job_desc_t head;
+    msv_record_t rec;
+    longint unsigned window;
+    longint unsigned entry;
+    longint unsigned response;
+    string name;
+    name = $sformatf("record at selection %0d", offset);
+    run_one(name);
+    window = longint'(ref_prefetch_allow) + REVIEW_LEAD + REVIEW_WINDOW_CHECK;
+    wr(R_ADMIT_WINDOW, 32'(window));
+    ring_setup(0);
+    ring_setup(1);
+    head = review_job(755, 4, 1, 1, 4'hf);
+    head.release_time = timebase + 3000;
+    entry = head.release_time - window;
+    response = longint'(entry) + longint'(offset);
+    post(0, head);
+    wait (desc_rsp_tb.size() == 1);
+
+    // Seven jobs of ring 1 that retire at once and keep their slots until their records answer
+    rec_latency = 1 << 20;
+    for (int i = 0; i < 7; i++) begin
+      filler[i] = review_job(756 + i, 4, 1, 1, 4'hf);
+      filler[i].k = 0;
+      filler[i].release_time = timebase + 500;
+      post(1, filler[i]);
+    end
+    waiting = review_job(763, 4, 1, 1, 4'hf);
+    waiting.release_time = timebase + 100000;
+    post(1, waiting);
+    wait (rec_q.size() == 1);
+    wait_cycles(200);
+    check(desc_fetch_cyc.size() == 8, {name, ": ring 1 waits for a job slot"});
+    check(timebase + 10 < response, {name, ": records held before the response cycle"});
+
+    // The first response valid in the cycle with timebase e + offset, the others soon after
+    rec_latency = 10;
+    rec_q[0].due = response - 1 - (timebase - cyc);
+    for (int i = 0; i < 7; i++) next_record(rec, 30000);
+    check(rec_log.size() >= 1 && rec_log[0].record.tag == filler[0].tag, {
+          name, ": first record"});
+    next_record(rec, 30000);
+    admitted = (rec.outcome == OUTCOME_OK);
+    if (admitted) begin
+      expect_ran(rec, head, 0, head.release_time, name);
+    end else begin
+      expect_not_run(rec, head, 0, OUTCOME_RELEASE_CONFLICT, name);
+    end
+    wr(R_ADMIT_WINDOW, 32'(REVIEW_WINDOW));
+  endtask
+
+  // Offsets from e - 1 to e + 7 of the event that lets ring 1 fetch. Returns the first offset
+  // at which the head is admitted, or -2 when the outcome does not turn exactly once.
+  task automatic sweep_refill(input bit by_record, output int turn);
     bit admitted[int];
     int turns;
+    string name;
+    name = by_record ? "record at selection" : "tail at selection";
     for (int offset = -1; offset <= int'(REVIEW_WINDOW_CHECK); offset++) begin
-      tail_at_selection(offset, admitted[offset]);
+      if (by_record) record_at_selection(offset, admitted[offset]);
+      else tail_at_selection(offset, admitted[offset]);
     end
-    check(!admitted[-1], "tail at selection: a refill from the entry cycle holds the selection");
-    check(admitted[int'(REVIEW_WINDOW_CHECK)], "tail at selection: a write in the check cycle is late");
+    check(!admitted[-1], {name, ": a refill from the entry cycle holds the selection"});
+    check(admitted[int'(REVIEW_WINDOW_CHECK)], {name, ": an event in the check cycle is late"});
     turns = 0;
+    turn  = -2;
     for (int offset = 0; offset <= int'(REVIEW_WINDOW_CHECK); offset++) begin
       if (admitted[offset] != admitted[offset-1]) begin
         turns++;
-        $display("tail at selection: first write that lets the selection go ahead at e + %0d",
-                 offset);
+        turn = offset;
       end
     end
-    check(turns == 1, $sformatf("tail at selection: outcome turns %0d times", turns));
+    check(turns == 1, $sformatf("%s: outcome turns %0d times", name, turns));
+    if (turns != 1) turn = -2;
+    $display("%s: first event that lets the selection go ahead at e + %0d", name, turn);
+  endtask
+
+  // Both events of the row of the concurrent-events table let the selection go ahead from
+  // the same cycle
+  task automatic test_refill_at_selection();
+    int tail_turn;
+    int record_turn;
+    sweep_refill(1'b0, tail_turn);
+    sweep_refill(1'b1, record_turn);
+    check(tail_turn >= 0 && tail_turn == record_turn, $sformatf(
+          "refill at selection: CRING_TAIL turns at e + %0d, record response at e + %0d",
+          tail_turn, record_turn));
   endtask
 
   // A head that is eligible when it lands is checked 9 cycles after its last read beat, so
@@ -466,7 +543,7 @@
       test_higher_known(3);
       test_higher_known(5);
     end
-    if (chosen("tail at selection")) test_tail_at_selection();
+    if (chosen("refill at selection")) test_refill_at_selection();
     if (chosen("landed lead")) begin
       test_landed_lead(-1);
       test_landed_lead(0);
