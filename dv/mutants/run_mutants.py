@@ -2,6 +2,7 @@
 """Applies each row of the mutant table to a copy of the tree and runs its catching test."""
 import argparse
 import concurrent.futures
+import difflib
 import os
 import re
 import shutil
@@ -22,11 +23,57 @@ SUMMARY = re.compile(r"(\d+) passed, (\d+) failed")
 
 def read_table():
     rows = []
-    for line in open(TABLE):
+    for index, line in enumerate(open(TABLE), 1):
         if line.startswith("M"):
             ident, path, number, kind, old, new, test = line.rstrip("\n").split("\t")[:7]
-            rows.append(dict(id=ident, path=path, line=int(number), kind=kind, old=old, new=new, test=test))
+            rows.append(dict(id=ident, path=path, line=int(number), kind=kind, old=old, new=new, test=test,
+                             table_line=index))
     return rows
+
+
+def git(*arguments):
+    result = subprocess.run(("git",) + arguments, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.DEVNULL,
+                            text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def follow_history(row, lines):
+    """The row's line in lines, followed from the commit that last wrote the row, or None.
+
+    The file at that commit must hold the old text at the recorded line. The line is then
+    carried through the differences between that file and lines, so edits above it move it."""
+    blame = git("blame", "--porcelain", "-L", "%d,%d" % (row["table_line"], row["table_line"]), "--",
+                os.path.relpath(TABLE, ROOT))
+    if not blame or blame.startswith("0" * 40):
+        return None
+    recorded = git("show", "%s:%s" % (blame.split()[0], row["path"]))
+    if recorded is None:
+        return None
+    recorded = recorded.split("\n")
+    index = row["line"] - 1
+    if index >= len(recorded) or recorded[index].strip() != row["old"]:
+        return None
+    matcher = difflib.SequenceMatcher(None, recorded, lines, autojunk=False)
+    for tag, start, end, new_start, _ in matcher.get_opcodes():
+        if tag == "equal" and start <= index < end:
+            return new_start + index - start + 1
+    return None
+
+
+def find_line(row, lines):
+    """The line that the row plants, or None when its old text is gone from the file."""
+    number = row["line"]
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) <= 1:
+        return matches[0] if matches else None
+    followed = follow_history(row, lines)
+    if followed in matches:
+        return followed
+    # Without the history the nearest occurrence wins. A tie goes to the later line, because
+    # lines added above a row are the more common edit.
+    return min(matches, key=lambda match: (abs(match - number), -match))
 
 
 def read_reasons(name):
@@ -84,13 +131,10 @@ def apply_and_run(row, timeout):
             shutil.copy2(source, target)
     target = os.path.join(copy, row["path"])
     lines = open(target).read().split("\n")
-    number = row["line"]
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # A line that moved but still exists once is the same line
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone", ""
-        number = matches[0]
+    number = find_line(row, lines)
+    if number is None:
+        return "line gone", ""
+    row["planted"] = number
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
     open(target, "w").write("\n".join(lines))
     # Every copy compiles through the cache of the tree it was taken from, with paths hashed
@@ -117,6 +161,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--tests", default="", help="comma-separated catching tests to run, all by default")
     parser.add_argument("--ids", default="", help="comma-separated row ids to run, all by default")
+    parser.add_argument("--where", action="store_true", help="print the line each row plants and run nothing")
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
     rows = [row for row in read_table() if row["test"] != "-"]
@@ -133,6 +178,12 @@ def main():
             first_tests.add(row["test"])
             first_rows.append(row)
     rows = first_rows + [row for row in rows if row not in first_rows]
+    if args.where:
+        for row in rows:
+            number = find_line(row, open(os.path.join(ROOT, row["path"])).read().split("\n"))
+            print("%s %s:%d %s" % (row["id"], row["path"], row["line"],
+                                   "line gone" if number is None else "plants line %d" % number))
+        return 0
     waived = read_reasons("waivers.txt")
     known = read_reasons("known_survivors.txt")
     failing = []
@@ -153,8 +204,8 @@ def main():
                 failing.append(row["id"])
             elif row["id"] in known or row["id"] in waived:
                 state = "killed, remove it from known_survivors.txt or waivers.txt"
-            print("%-6s %s %-32s %-18s %6.0f s  %s" % (verdict, row["id"], "%s:%d" % (row["path"], row["line"]),
-                                                      row["test"], seconds, state), flush=True)
+            print("%-6s %s %-32s %-18s %6.0f s  %s" % (verdict, row["id"], "%s:%d" % (row["path"], row.get(
+                "planted", row["line"])), row["test"], seconds, state), flush=True)
 
     # The closing lines name every failing row, so a log cut short at the end still shows them
     failing.sort()
