@@ -59,25 +59,48 @@ lint-format:
 	done; exit $$status
 
 # Elaboration
-# Every shipped build is elaborated. A flattened K_MAX 32 build does not fit in the
-# machine's memory, so those three are checked module by module (doc/verification.rst,
-# section Continuous integration), and the flattened K_MAX 8 and 16 builds find the
-# loops that cross units. Every build but K_MAX 8 needs more than 6 GB and takes the
-# lock, so make -j runs at most one of them beside the K_MAX 8 build.
+# read_slang flattens the whole design into one module, so every check below sees the
+# nets between modules. A K_MAX 32 build needs 12 to 13 GB that way, so those builds are
+# split into parts: each unit of ELAB_UNITS is elaborated as its own top, once however
+# often it is instantiated, and msv_top is elaborated with those units as stubs
+# (dv/elab/stub_units.py). A stub reads every input and drives every output from a flop,
+# so the top part still finds an undriven or multiply driven net between units, but a
+# loop through a unit is found only in the flattened K_MAX 8 and 16 builds
+# (doc/verification.rst, section Continuous integration). Every part stays below 6 GB,
+# so make -j runs them side by side, and only the whole K_MAX 16 build takes the lock.
 ELAB_BUILDS := default k8 k16 m32 m64
 ELAB_FLAT_BUILDS := k8 k16
-ELAB_SMALL_BUILDS := k8
+ELAB_SPLIT_BUILDS := $(filter-out $(ELAB_FLAT_BUILDS),$(ELAB_BUILDS))
+ELAB_UNITS := msv_dc_engine msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops
+ELAB_BIG_BUILDS := k16
 ELAB_LOCK := build/elab/big.lock
+ELAB_CHECKS = hierarchy -check -top $(1); proc; opt_clean; check -assert; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+comma := ,
+empty :=
+space := $(empty) $(empty)
 
 elab: $(addprefix elab-,$(ELAB_BUILDS))
 
-elab-%: FORCE
+$(addprefix elab-,$(ELAB_FLAT_BUILDS)): elab-%: FORCE
 	@mkdir -p build/elab
-	$(if $(filter $*,$(ELAB_SMALL_BUILDS)),,flock $(ELAB_LOCK)) $(YOSYS) -q -l build/elab/$*.log \
-	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; hierarchy -check -top msv_top; proc; \
-	  $(if $(filter $*,$(ELAB_FLAT_BUILDS)),flatten;) opt_clean; check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	$(if $(filter $*,$(ELAB_BIG_BUILDS)),flock $(ELAB_LOCK)) $(YOSYS) -q -l build/elab/$*.log \
+	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; $(call ELAB_CHECKS,msv_top)"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# One part of a split build, named elab-<build>/<top>
+define ELAB_SPLIT_RULES
+elab-$(1): $(addprefix elab-$(1)/,msv_top $(ELAB_UNITS))
+	@echo "elab $(1): no latch, loop within a part, undriven or multiply driven net"
+
+elab-$(1)/%: FORCE
+	@mkdir -p build/elab/$(1)
+	python3 dv/elab/stub_units.py --list rtl/builds/msv_$(1).f --out build/elab/$(1)/$$*.f \
+	  --stub $$(subst $$(space),$$(comma),$$(filter-out $$*,$(ELAB_UNITS)))
+	$(YOSYS) -q -l build/elab/$(1)/$$*.log \
+	  -p "read_slang -f build/elab/$(1)/$$*.f --top $$*; $$(call ELAB_CHECKS,$$*)"
+endef
+$(foreach build,$(ELAB_SPLIT_BUILDS),$(eval $(call ELAB_SPLIT_RULES,$(build))))
 
 # Tests
 test:
