@@ -59,21 +59,20 @@ lint-format:
 	done; exit $$status
 
 # Elaboration
-# read_slang flattens the whole design into one module, so every check below sees the
-# nets between modules. A K_MAX 32 build needs 12 to 13 GB that way, so those builds are
-# split into parts: each unit of ELAB_UNITS is elaborated as its own top, once however
+# read_slang flattens the whole design into one module, so each check below sees the nets
+# between modules. Elaborated that way a K_MAX 32 build needs 12 to 13 GB, so those builds
+# are split into parts: each unit of ELAB_UNITS is elaborated as its own top, once however
 # often it is instantiated, and msv_top is elaborated with those units as stubs
 # (dv/elab/stub_units.py). A stub reads every input and drives every output from a flop,
-# so the top part still finds an undriven or multiply driven net between units, but a
-# loop through a unit is found only in the flattened K_MAX 8 and 16 builds
-# (doc/verification.rst, section Continuous integration). Every part stays below 6 GB,
-# so make -j runs them side by side, and only the whole K_MAX 16 build takes the lock.
+# so a part still finds an undriven or multiply driven net at a stub, but a loop through
+# one of these units is found only in the whole K_MAX 8 and 16 builds (doc/verification.rst,
+# section Continuous integration). The largest process is now the whole K_MAX 16 build at
+# about 5 GB and a K_MAX 32 top part needs 3.4 GB, so no target takes a lock and make -j3
+# elab stays near 12 GB.
 ELAB_BUILDS := default k8 k16 m32 m64
 ELAB_FLAT_BUILDS := k8 k16
 ELAB_SPLIT_BUILDS := $(filter-out $(ELAB_FLAT_BUILDS),$(ELAB_BUILDS))
 ELAB_UNITS := msv_dc_engine msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops
-ELAB_BIG_BUILDS := k16
-ELAB_LOCK := build/elab/big.lock
 ELAB_CHECKS = hierarchy -check -top $(1); proc; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 comma := ,
@@ -84,7 +83,7 @@ elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 $(addprefix elab-,$(ELAB_FLAT_BUILDS)): elab-%: FORCE
 	@mkdir -p build/elab
-	$(if $(filter $*,$(ELAB_BIG_BUILDS)),flock $(ELAB_LOCK)) $(YOSYS) -q -l build/elab/$*.log \
+	$(YOSYS) -q -l build/elab/$*.log \
 	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; $(call ELAB_CHECKS,msv_top)"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 

@@ -708,8 +708,7 @@ Continuous integration
 apt-get when it is missing and the Python packages with pip, and then runs
 four make targets, printing the time of each. Lint runs first. Elab then
 starts in the background and runs beside test and, once test is done,
-beside mutants, because elaboration is mostly one Yosys process and
-memory, while the regression and the mutants are mostly processor time.
+beside mutants, three Yosys processes at a time.
 Every target must pass, and a check that cannot run fails its target.
 
 .. list-table::
@@ -724,8 +723,9 @@ Every target must pass, and a check that cannot run fails its target.
        ``verible-verilog-format --verify`` on every file under ``rtl/``
        (a failure names the file)
    * - elab
-     - ``make -j2 elab``
-     - Yosys on the five shipped builds, flattened for K_MAX 8 and 16
+     - ``make -j3 elab``
+     - Yosys on the five shipped builds, K_MAX 8 and 16 whole and the
+       K_MAX 32 builds in parts (section Elaboration)
    * - test
      - ``make test``
      - Every unit test of ``dv/regress.list`` and every ``ci`` line of
@@ -821,19 +821,90 @@ names the failing rows. The output of each test is in
 Elaboration
 ~~~~~~~~~~~
 
-Yosys reads every shipped build with ``read_slang``, runs ``proc`` and
-``check -assert``, and fails on any latch. The K_MAX 8 and 16 builds are
-flattened first, so a combinational loop that crosses units is found too.
-The K_MAX 32 builds (default, m32 and m64) are checked module by module
-only. The default build needs about 12 GB unflattened, and flattening
-copies every lane module once per instance, so we did not try it on the
-shared machine. Loops that cross units are therefore checked on the
-smaller builds, which have the same modules at smaller sizes, and the
-known issues list the gap. The flattened K_MAX 16 build and the m32 build
-both stopped at a 6 GB address-space limit, so every build except K_MAX 8
-takes a lock in ``build/elab``, one at a time, and ``make -j2 elab`` runs
-the K_MAX 8 build beside them. The flattened K_MAX 8 build took 5.6
-minutes and 3.4 GB.
+Yosys reads a build with ``read_slang``, runs ``proc`` and ``check
+-assert``, and fails on any latch cell. ``check`` reports a combinational
+loop, a net with more than one driver and a net that is read but never
+driven. ``read_slang`` flattens the design into a single module by itself
+(the log of every build lists one module), so whatever it elaborates in one
+process is checked across module boundaries. The K_MAX 8 and 16 builds are
+elaborated whole in this way.
+
+Elaborated whole, a K_MAX 32 build needs 12 to 13 GB, because the two D&C
+engines each carry 32 copies of three lane modules. The default, m32 and
+m64 builds are therefore split into parts, and the parts of a build run as
+separate processes side by side. The units in ``ELAB_UNITS`` in the
+Makefile (``msv_dc_engine``, ``msv_dcvec_lane``, ``msv_dcsec_lane`` and
+``msv_dc_lane_ops``) are each elaborated as their own top with the defines
+of the build, and so only once however many instances there are.
+``msv_top`` is elaborated with those units replaced by stubs, and so is
+``msv_dc_engine`` with its three lane modules. Everything else (Gram,
+Householder, back transformation, U builder, control, DMA and the rest of
+msv_dc) is flattened in the ``msv_top`` part as before.
+
+``dv/elab/stub_units.py`` writes the file list of a part and its stubs. A
+stub keeps the header of the unit and replaces the body by one parity bit
+of all inputs, from which a flop drives every output. So every input of the
+unit is read and every output has exactly one driver, and the part that
+holds the stub still finds an undriven input or an output that meets a
+second driver. The script stops on a unit with parameters, because its own
+part would check one parameter set only, and on a port it cannot read.
+
+The split gives up one thing. No path through a stub is combinational, so
+a loop that leaves one of the ``ELAB_UNITS`` and comes back into it
+through its parent is not found at K_MAX 32. The same modules are
+elaborated whole at K_MAX 8 and 16, where such a loop is found, so only a
+loop that exists at K_MAX 32 alone would be missed, and the known issues
+list that. Before the split every K_MAX 32 build was checked whole. A unit
+checked as its own top is held to a little more than before, since
+``opt_clean`` can no longer remove logic whose outputs the parent leaves
+unread, so a latch or an undriven net there is now reported as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What runs
+   * - ``make elab-k8``, ``make elab-k16``
+     - the whole build in one process, K_MAX 16 under the lock in
+       ``build/elab``
+   * - ``make elab-<build>/<top>``
+     - one part of a split build, for example ``elab-default/msv_top``
+   * - ``make elab-<build>``
+     - every part of a split build, side by side under ``make -j``
+
+Planted faults
+^^^^^^^^^^^^^^
+
+The faults below were planted in a copy of the RTL (never committed) to see
+that the split elaboration of a K_MAX 32 build still catches them. All
+three were planted in one copy, and ``make -k -j3 elab-default`` was run
+on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Planted in
+     - Part that failed, and how
+   * - latch
+     - ``msv_hh_lane``, the ``p_q`` flop written as ``always_latch``
+     - PLANT_LATCH
+   * - multiply driven net
+     - ``msv_top``, ``dc_back_start`` made a ``wire`` with a second
+       ``assign`` from ``hh_dc_start``
+     - PLANT_MULTI
+   * - missing default in ``always_comb``
+     - ``msv_dcvec_lane``, the default of ``div_op`` removed
+     - PLANT_COMB
+
+Yosys does not turn the missing default into a latch cell. ``read_slang``
+keeps the old value of ``div_op`` through a combinational path, so
+``check`` reports the loop and fails before the latch select runs.
+
+Measurements
+^^^^^^^^^^^^
+
+MEASUREMENTS
 
 Testbench build
 ~~~~~~~~~~~~~~~
