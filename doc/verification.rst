@@ -809,10 +809,23 @@ in full. A row is killed when its test exits with an error or reports a
 failed check, and the testbench's own cycle watchdog counts. A build error
 is no kill, and neither is the runner's wall-clock time-out (1,800 s).
 
+A row names its line by number and by its old text. When the line at that
+number no longer holds the text, because lines were added or removed above
+it, the runner looks for the text elsewhere in the file. Text that occurs
+once is taken where it is. Text that occurs more than once (M01, a loop
+header that appears six times in ``msv_cmd_fetch.sv``) is followed through
+git: the runner takes the file as it was in the commit that last wrote the
+row, checks that the recorded line held the text there, and carries the
+line through the differences to the current file. Without that history it
+takes the occurrence nearest the recorded line, and a tie goes to the later
+one. A row whose text is gone from the file fails as ``line gone``.
+``run_mutants.py --where`` prints the line each row would plant and runs
+nothing.
+
 The runner prints one line per row as soon as the row ends: ``KILLED``,
 ``WAIVED`` (proved equivalent, reason in ``dv/mutants/waivers.txt``),
 ``KNOWN`` (a survivor listed in ``dv/mutants/known_survivors.txt``) or
-``FAIL``, then the row, its line, its test, its time and the outcome. It
+``FAIL``, then the row, the line it planted, its test, its time and the outcome. It
 closes with one ``failed:`` line for each failing row and
 ``N passed, M failed: <ids>``, so the end of a log that was cut short still
 names the failing rows. The output of each test is in
@@ -865,8 +878,7 @@ unread, so a latch or an undriven net there is now reported as well.
    * - Make target
      - What runs
    * - ``make elab-k8``, ``make elab-k16``
-     - the whole build in one process, K_MAX 16 under the lock in
-       ``build/elab``
+     - the whole build in one process
    * - ``make elab-<build>/<top>``
      - one part of a split build, for example ``elab-default/msv_top``
    * - ``make elab-<build>``
@@ -875,36 +887,108 @@ unread, so a latch or an undriven net there is now reported as well.
 Planted faults
 ^^^^^^^^^^^^^^
 
-The faults below were planted in a copy of the RTL (never committed) to see
-that the split elaboration of a K_MAX 32 build still catches them. All
-three were planted in one copy, and ``make -k -j3 elab-default`` was run
-on it.
+The faults below were planted in two copies of the RTL, never committed,
+to see that the split elaboration of the default build still catches
+them. Each copy was checked with ``make -k elab-default`` (the first with
+every part, the second with the two parts that hold its faults). A part
+stops at the first check that fails, so faults that share a part were put
+in different copies.
 
 .. list-table::
    :header-rows: 1
 
-   * - Fault
-     - Planted in
-     - Part that failed, and how
-   * - latch
-     - ``msv_hh_lane``, the ``p_q`` flop written as ``always_latch``
-     - PLANT_LATCH
-   * - multiply driven net
-     - ``msv_top``, ``dc_back_start`` made a ``wire`` with a second
-       ``assign`` from ``hh_dc_start``
-     - PLANT_MULTI
-   * - missing default in ``always_comb``
-     - ``msv_dcvec_lane``, the default of ``div_op`` removed
-     - PLANT_COMB
+   * - Copy
+     - Fault
+     - Part and result
+   * - 1
+     - multiply driven net: ``dc_back_start`` in ``msv_top`` made a
+       ``wire`` with a second ``assign`` from ``hh_dc_start``
+     - ``msv_top``, ``check`` reports one net with two drivers (the flop
+       behind ``hh_dc_start`` and the OR of the two engine done bits in
+       msv_dc)
+   * - 1
+     - default of ``div_op`` removed from the request ``always_comb`` of
+       ``msv_dcvec_lane``
+     - ``msv_dcvec_lane``, ``check`` reports 396 loops through ``div_op``
+   * - 2
+     - latch: the ``p_q`` flop of ``msv_hh_lane`` written as
+       ``always_latch``
+     - ``msv_top``, the latch select fails on 2,048 latch cells (64 bits
+       in each of the 32 lanes)
+   * - 2
+     - the datapath flops of ``msv_dcsec_lane`` written as
+       ``always_latch``
+     - ``msv_dcsec_lane``, ``check`` reports 67 loops
 
-Yosys does not turn the missing default into a latch cell. ``read_slang``
-keeps the old value of ``div_op`` through a combinational path, so
-``check`` reports the loop and fails before the latch select runs.
+Note that ``read_slang`` does not turn a variable that keeps its value in
+``always_comb`` into a latch cell. It feeds the old value back through a
+multiplexer, so ``check`` reports a loop and the part fails before the
+latch select runs. An ``always_latch`` whose assignments are not all
+conditional goes the same way, and slang warns that no latch was inferred.
 
 Measurements
 ^^^^^^^^^^^^
 
-MEASUREMENTS
+The figures below were taken on the shared machine at a load average of 25
+to 40 on eight cores, with other builds holding most of the memory, so
+the wall-clock times are two to four times the CPU times and far longer
+than in CI. Peak memory is the largest resident set of one process.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What was measured
+     - Wall clock
+     - CPU (user + system)
+     - Peak memory
+   * - ``make elab-default`` before the split
+     - last whole CI run
+     - 958 s
+     - not recorded
+     - 13.0 GB
+   * - ``make elab-default`` before the split
+     - again here, stopped by the kernel when the machine ran out of
+       memory, during ``proc``
+     - 827 s (709 s in ``read_slang``)
+     - 250 s up to then
+     - 6.4 GB up to then
+   * - ``make -j3 elab-default``
+     - the five parts side by side
+     - 203 s
+     - 216 s
+     - 3.4 GB (``msv_top``)
+   * - ``make elab-default/msv_top``
+     - with the D&C engine as a stub
+     - 201 s
+     - 182 s
+     - 3.4 GB
+   * - ``make elab-default/msv_dc_engine``
+     - with the three lane modules as stubs
+     - 47 s
+     - 25 s
+     - 0.62 GB
+   * - ``make elab-default/msv_dcvec_lane``, ``msv_dcsec_lane``,
+       ``msv_dc_lane_ops``
+     - one lane each
+     - 3 to 10 s
+     - 1 to 4 s
+     - 0.06 to 0.12 GB
+   * - ``make -j3 elab``
+     - all five builds
+     - MAKE_ELAB_WALL
+     - MAKE_ELAB_CPU
+     - MAKE_ELAB_PEAK
+
+Most of the memory of the whole default build goes into the 192 lane
+instances of the two D&C engines (two engines of 32 lanes with three lane
+modules each), which ``read_slang`` copies into the flat netlist one by
+one. In the stopped run ``read_slang`` peaked at 3.8 GB and took 709 s
+(about 200 s of CPU), and the process then grew to 6.4 GB in ``proc`` on
+that one large module, so most of the 13 GB of the CI run came in
+``proc``, ``opt_clean`` and ``check`` after the import. One whole msv_dc_engine at K_MAX 32 did not fit in a 6 GB address
+space on its own, which is why its lane modules are parts of their own.
+The rest of the design elaborated in the ``msv_top`` part needs 3.4 GB.
 
 Testbench build
 ~~~~~~~~~~~~~~~
@@ -1084,5 +1168,8 @@ and, for about 20 minutes, another build, a formal run and a unit test.
        958 s (13.0 GB), K_MAX 16 flattened 309 s (5.1 GB), M_MAX 32
        1,301 s (12.1 GB) and M_MAX 64 709 s (12.7 GB)
 
-Elab is now the longest step, so the run takes about lint plus elab. Two
-K_MAX 32 elaborations do not fit in memory side by side.
+Elab was the longest step, but it ran beside test and mutants and ended
+at about 3,545 s, while lint, test and mutants in series took 4,214 s, so
+the run took about lint plus test plus mutants. Two whole K_MAX 32
+elaborations did not fit in memory side by side, which the split described
+under Elaboration removes.
