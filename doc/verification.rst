@@ -976,9 +976,9 @@ than in CI. Peak memory is the largest resident set of one process.
      - 0.06 to 0.12 GB
    * - ``make -j3 elab``
      - all five builds
-     - MAKE_ELAB_WALL
-     - MAKE_ELAB_CPU
-     - MAKE_ELAB_PEAK
+     - 979 s
+     - 952 s
+     - 5.2 GB (``elab-k16``)
 
 Most of the memory of the whole default build goes into the 192 lane
 instances of the two D&C engines (two engines of 32 lanes with three lane
@@ -986,9 +986,17 @@ modules each), which ``read_slang`` copies into the flat netlist one by
 one. In the stopped run ``read_slang`` peaked at 3.8 GB and took 709 s
 (about 200 s of CPU), and the process then grew to 6.4 GB in ``proc`` on
 that one large module, so most of the 13 GB of the CI run came in
-``proc``, ``opt_clean`` and ``check`` after the import. One whole msv_dc_engine at K_MAX 32 did not fit in a 6 GB address
-space on its own, which is why its lane modules are parts of their own.
-The rest of the design elaborated in the ``msv_top`` part needs 3.4 GB.
+``proc``, ``opt_clean`` and ``check`` after the import. One whole
+msv_dc_engine at K_MAX 32 did not fit in a 6 GB address space on its own,
+which is why its lane modules are parts of their own. The rest of the
+design, elaborated in the ``msv_top`` part, needs 3.4 GB.
+
+In ``make -j3 elab`` the whole K_MAX 16 build is now the longest job (788 s
+here, 255 s of CPU) and the largest (5.2 GB). Each K_MAX 32 top part takes
+3.3 to 3.4 GB and 148 to 163 s of CPU, and the three K_MAX 32 builds
+together take 580 s of CPU, where the last CI run spent 958, 1,301
+and 709 s of wall clock on them one after another. The run of ``make -j3
+elab`` was not repeated on an idle machine, so its time in CI is not known.
 
 Testbench build
 ~~~~~~~~~~~~~~~
