@@ -62,17 +62,20 @@ lint-format:
 # read_slang flattens the whole design into one module, so each check below sees the nets
 # between modules. Elaborated that way a K_MAX 32 build needs 12 to 13 GB, so those builds
 # are split into parts: each unit of ELAB_UNITS is elaborated as its own top, once however
-# often it is instantiated, and msv_top is elaborated with those units as stubs
-# (dv/elab/stub_units.py). A stub reads every input and drives every output from a flop,
-# so a part still finds an undriven or multiply driven net at a stub, but a loop through
-# one of these units is found only in the whole K_MAX 8 and 16 builds (doc/verification.rst,
-# section Continuous integration). The largest process is now the whole K_MAX 16 build at
-# about 5 GB and a K_MAX 32 top part needs 3.4 GB, so no target takes a lock and make -j3
-# elab stays near 12 GB.
+# often it is instantiated, and its parent (ELAB_STUBS_<parent>) sees it as a stub written
+# by dv/elab/stub_units.py. A stub reads every input and drives every output from a flop,
+# and an output that the unit's own part found reachable from inputs through logic alone
+# also takes those inputs without a flop, so the parent still finds an undriven or multiply
+# driven net and a loop through the unit (doc/verification.rst, section Continuous
+# integration). A unit's part therefore runs before its parent's. The largest process is
+# the whole K_MAX 16 build at 5.2 GB and a K_MAX 32 top part needs 3.4 GB, so no target
+# takes a lock and make -j3 elab stays near 12 GB.
 ELAB_BUILDS := default k8 k16 m32 m64
 ELAB_FLAT_BUILDS := k8 k16
 ELAB_SPLIT_BUILDS := $(filter-out $(ELAB_FLAT_BUILDS),$(ELAB_BUILDS))
-ELAB_UNITS := msv_dc_engine msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops
+ELAB_UNITS := msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops msv_dc_engine
+ELAB_STUBS_msv_top := msv_dc_engine
+ELAB_STUBS_msv_dc_engine := msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops
 ELAB_CHECKS = hierarchy -check -top $(1); proc; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 comma := ,
@@ -88,16 +91,19 @@ $(addprefix elab-,$(ELAB_FLAT_BUILDS)): elab-%: FORCE
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 # One part of a split build, named elab-<build>/<top>
+define ELAB_PART_RULE
+elab-$(1)/$(2): $(addprefix elab-$(1)/,$(ELAB_STUBS_$(2))) FORCE
+	@mkdir -p build/elab/$(1)
+	python3 dv/elab/stub_units.py --list rtl/builds/msv_$(1).f --top $(2) --out build/elab/$(1)/$(2).f \
+	  --arcs build/elab/$(1) --stub=$(subst $(space),$(comma),$(ELAB_STUBS_$(2)))
+	$(YOSYS) -q -l build/elab/$(1)/$(2).log -p "read_slang -f build/elab/$(1)/$(2).f --top $(2); \
+	  $$(call ELAB_CHECKS,$(2))$(if $(filter $(2),$(ELAB_UNITS)),; script build/elab/$(1)/$(2)_arcs.ys)"
+endef
+
 define ELAB_SPLIT_RULES
 elab-$(1): $(addprefix elab-$(1)/,msv_top $(ELAB_UNITS))
-	@echo "elab $(1): no latch, loop within a part, undriven or multiply driven net"
-
-elab-$(1)/%: FORCE
-	@mkdir -p build/elab/$(1)
-	python3 dv/elab/stub_units.py --list rtl/builds/msv_$(1).f --out build/elab/$(1)/$$*.f \
-	  --stub $$(subst $$(space),$$(comma),$$(filter-out $$*,$(ELAB_UNITS)))
-	$(YOSYS) -q -l build/elab/$(1)/$$*.log \
-	  -p "read_slang -f build/elab/$(1)/$$*.f --top $$*; $$(call ELAB_CHECKS,$$*)"
+	@echo "elab $(1): no latch, loop, undriven or multiply driven net"
+$(foreach part,msv_top $(ELAB_UNITS),$(eval $(call ELAB_PART_RULE,$(1),$(part))))
 endef
 $(foreach build,$(ELAB_SPLIT_BUILDS),$(eval $(call ELAB_SPLIT_RULES,$(build))))
 
