@@ -844,33 +844,45 @@ elaborated whole in this way.
 
 Elaborated whole, a K_MAX 32 build needs 12 to 13 GB, because the two D&C
 engines each carry 32 copies of three lane modules. The default, m32 and
-m64 builds are therefore split into parts, and the parts of a build run as
-separate processes side by side. The units in ``ELAB_UNITS`` in the
-Makefile (``msv_dc_engine``, ``msv_dcvec_lane``, ``msv_dcsec_lane`` and
-``msv_dc_lane_ops``) are each elaborated as their own top with the defines
-of the build, and so only once however many instances there are.
-``msv_top`` is elaborated with those units replaced by stubs, and so is
-``msv_dc_engine`` with its three lane modules. Everything else (Gram,
-Householder, back transformation, U builder, control, DMA and the rest of
-msv_dc) is flattened in the ``msv_top`` part as before.
+m64 builds are therefore split into parts, which run as separate processes.
+The units in ``ELAB_UNITS`` in the Makefile (``msv_dcvec_lane``,
+``msv_dcsec_lane``, ``msv_dc_lane_ops`` and ``msv_dc_engine``) are each
+elaborated as their own top with the defines of the build, and so only
+once however many instances there are. Each parent sees its units as stubs
+(``ELAB_STUBS_<parent>``): ``msv_dc_engine`` sees its three lane modules,
+and ``msv_top`` sees the two engines. Everything else (Gram, Householder,
+back transformation, U builder, control, DMA and the rest of msv_dc) is
+flattened in the ``msv_top`` part as before.
 
 ``dv/elab/stub_units.py`` writes the file list of a part and its stubs. A
 stub keeps the header of the unit and replaces the body by one parity bit
 of all inputs, from which a flop drives every output. So every input of the
-unit is read and every output has exactly one driver, and the part that
-holds the stub still finds an undriven input or an output that meets a
-second driver. The script stops on a unit with parameters, because its own
-part would check one parameter set only, and on a port it cannot read.
+unit is read and every output has exactly one driver, and the parent still
+finds an undriven input or an output that meets a second driver. The
+script stops on a unit with parameters, because its own part would check
+one parameter set only, and on a port it cannot read.
 
-The split gives up one thing. No path through a stub is combinational, so
-a loop that leaves one of the ``ELAB_UNITS`` and comes back into it
-through its parent is not found at K_MAX 32. The same modules are
-elaborated whole at K_MAX 8 and 16, where such a loop is found, so only a
-loop that exists at K_MAX 32 alone would be missed, and the known issues
-list that. Before the split every K_MAX 32 build was checked whole. A unit
-checked as its own top is held to a little more than before, since
-``opt_clean`` can no longer remove logic whose outputs the parent leaves
-unread, so a latch or an undriven net there is now reported as well.
+To keep the loop check, each unit's own part also writes its arcs
+(``build/elab/<build>/<unit>.arcs``): for every output, the inputs that
+reach it through logic alone. Yosys walks the input cone of the output
+and enters a flop only through its asynchronous ports, as ``check`` does,
+and the script stops on a clocked memory read, which the units do not
+have. The stub then drives such an output from the parity of those inputs
+as well as from its flop. A unit's part therefore runs before its
+parent's, so ``msv_top`` waits for the engine and the engine for its lanes.
+At K_MAX 8 the arcs are these, for example: the lane request ``ops_req``
+of both lane modules depends on ``ops_res`` and the lane's control inputs
+in the same cycle, ``msv_dc_lane_ops`` has no arcs at all, and the T read
+request of ``msv_dc_engine`` follows ``start`` and ``start_job``.
+
+The arcs work at the width of whole ports (every bit of the output depends
+on every bit of each input in its list) and the cone is walked wire by
+wire, so they can only add paths. A loop through a unit is never missed,
+but a loop reported through a stub need not exist bit for bit, and the
+whole K_MAX 8 and 16 builds are where such a report would be looked at
+first. A unit checked as its own top is held to a little more than before,
+since ``opt_clean`` can no longer remove logic whose outputs the parent
+leaves unread, and every input of a stub counts as read.
 
 .. list-table::
    :header-rows: 1
@@ -887,12 +899,11 @@ unread, so a latch or an undriven net there is now reported as well.
 Planted faults
 ^^^^^^^^^^^^^^
 
-The faults below were planted in two copies of the RTL, never committed,
-to see that the split elaboration of the default build still catches
-them. Each copy was checked with ``make -k elab-default`` (the first with
-every part, the second with the two parts that hold its faults). A part
-stops at the first check that fails, so faults that share a part were put
-in different copies.
+The faults below were planted in three copies of the RTL, never
+committed, to see that the split elaboration of the default build still
+catches them. Each copy was checked with ``make -k -j3`` on the parts that
+hold its faults. A part stops at the first check that fails, so faults
+that share a part were put in different copies.
 
 .. list-table::
    :header-rows: 1
@@ -919,6 +930,11 @@ in different copies.
      - the datapath flops of ``msv_dcsec_lane`` written as
        ``always_latch``
      - ``msv_dcsec_lane``, ``check`` reports 67 loops
+   * - 3
+     - loop through a stub: msv_dc ORs the T read request
+       ``engine_t_valid`` of each engine into that engine's ``start``
+     - ``msv_top``, ``check`` reports two loops (one per engine) through
+       the arc from ``start`` to ``t_rd_valid`` of the engine stub
 
 Note that ``read_slang`` does not turn a variable that keeps its value in
 ``always_comb`` into a latch cell. It feeds the old value back through a
@@ -929,10 +945,12 @@ conditional goes the same way, and slang warns that no latch was inferred.
 Measurements
 ^^^^^^^^^^^^
 
-The figures below were taken on the shared machine at a load average of 25
+The figures below were taken on the shared machine at a load average of 23
 to 40 on eight cores, with other builds holding most of the memory, so
-the wall-clock times are two to four times the CPU times and far longer
-than in CI. Peak memory is the largest resident set of one process.
+the wall-clock times are up to four times the CPU times and far longer
+than in CI. Peak memory is the largest resident set of one process. The
+parts are those of one ``make -j3 elab`` run, in which the other builds ran
+beside them.
 
 .. list-table::
    :header-rows: 1
@@ -948,37 +966,42 @@ than in CI. Peak memory is the largest resident set of one process.
      - not recorded
      - 13.0 GB
    * - ``make elab-default`` before the split
-     - again here, stopped by the kernel when the machine ran out of
-       memory, during ``proc``
+     - again here, stopped by the kernel in ``proc`` when the machine ran
+       out of memory
      - 827 s (709 s in ``read_slang``)
      - 250 s up to then
      - 6.4 GB up to then
-   * - ``make -j3 elab-default``
-     - the five parts side by side
-     - 203 s
-     - 216 s
-     - 3.4 GB (``msv_top``)
    * - ``make elab-default/msv_top``
-     - with the D&C engine as a stub
-     - 201 s
-     - 182 s
+     - with the D&C engines as stubs
+     - 314 s
+     - 161 s
      - 3.4 GB
    * - ``make elab-default/msv_dc_engine``
      - with the three lane modules as stubs
-     - 47 s
-     - 25 s
-     - 0.62 GB
+     - 80 s
+     - 36 s
+     - 0.70 GB
    * - ``make elab-default/msv_dcvec_lane``, ``msv_dcsec_lane``,
        ``msv_dc_lane_ops``
      - one lane each
-     - 3 to 10 s
-     - 1 to 4 s
+     - 2 to 12 s
+     - 1 to 5 s
      - 0.06 to 0.12 GB
+   * - ``make elab-k16``
+     - the whole build
+     - 491 s
+     - 263 s
+     - 5.3 GB
+   * - ``make elab-k8``
+     - the whole build
+     - 206 s
+     - 117 s
+     - 2.7 GB
    * - ``make -j3 elab``
      - all five builds
-     - 979 s
-     - 952 s
-     - 5.2 GB (``elab-k16``)
+     - 643 s
+     - 976 s
+     - 5.3 GB (``elab-k16``)
 
 Most of the memory of the whole default build goes into the 192 lane
 instances of the two D&C engines (two engines of 32 lanes with three lane
@@ -991,12 +1014,12 @@ msv_dc_engine at K_MAX 32 did not fit in a 6 GB address space on its own,
 which is why its lane modules are parts of their own. The rest of the
 design, elaborated in the ``msv_top`` part, needs 3.4 GB.
 
-In ``make -j3 elab`` the whole K_MAX 16 build is now the longest job (788 s
-here, 255 s of CPU) and the largest (5.2 GB). Each K_MAX 32 top part takes
-3.3 to 3.4 GB and 148 to 163 s of CPU, and the three K_MAX 32 builds
-together take 580 s of CPU, where the last CI run spent 958, 1,301
-and 709 s of wall clock on them one after another. The run of ``make -j3
-elab`` was not repeated on an idle machine, so its time in CI is not known.
+Each K_MAX 32 build now takes 190 to 205 s of CPU in all, so the three
+take 590 s, where the last CI run spent 958, 1,301 and 709 s of wall clock
+on them one after another. The whole K_MAX 16 build is now the longest
+and the largest job. ``make -j3 elab`` was not run on an idle machine, so
+its time in CI is not known, but at three jobs its CPU time (976 s) and
+the K_MAX 16 build bound it at roughly 330 to 500 s.
 
 Testbench build
 ~~~~~~~~~~~~~~~
