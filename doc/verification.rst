@@ -1018,8 +1018,8 @@ Each K_MAX 32 build now takes 190 to 205 s of CPU in all, so the three
 take 590 s, where the last CI run spent 958, 1,301 and 709 s of wall clock
 on them one after another. The whole K_MAX 16 build is now the longest
 and the largest job. ``make -j3 elab`` was not run on an idle machine, so
-its time in CI is not known, but at three jobs its CPU time (976 s) and
-the K_MAX 16 build bound it at roughly 330 to 500 s.
+its time in CI is not known. At three jobs its CPU time of 976 s puts it
+at no less than about 330 s.
 
 Testbench build
 ~~~~~~~~~~~~~~~
