@@ -68,7 +68,7 @@ lint-format:
 # also takes those inputs without a flop, so the parent still finds an undriven or multiply
 # driven net and a loop through the unit (doc/verification.rst, section Continuous
 # integration). A unit's part therefore runs before its parent's. The largest process is
-# the whole K_MAX 16 build at 5.2 GB and a K_MAX 32 top part needs 3.4 GB, so no target
+# the whole K_MAX 16 build at about 5.3 GB and a K_MAX 32 top part needs 3.4 GB, so no target
 # takes a lock and make -j3 elab stays near 12 GB.
 ELAB_BUILDS := default k8 k16 m32 m64
 ELAB_FLAT_BUILDS := k8 k16
