@@ -838,7 +838,8 @@ Yosys reads a build with ``read_slang``, runs ``proc`` and ``check
 -assert``, and fails on any latch cell. ``check`` reports a combinational
 loop, a net with more than one driver and a net that is read but never
 driven. ``read_slang`` flattens the design into a single module by itself
-(the log of every build lists one module), so whatever it elaborates in one
+(the logs of the whole K_MAX 8, 16 and default builds list the one
+module msv_top), so whatever it elaborates in one
 process is checked across module boundaries. The K_MAX 8 and 16 builds are
 elaborated whole in this way.
 
