@@ -839,8 +839,8 @@ Yosys reads a build with ``read_slang``, runs ``proc`` and ``check
 loop, a net with more than one driver and a net that is read but never
 driven. ``read_slang`` flattens the design into a single module by itself
 (the logs of the whole K_MAX 8, 16 and default builds list the one
-module msv_top), so whatever it elaborates in one
-process is checked across module boundaries. The K_MAX 8 and 16 builds are
+module msv_top), so whatever it elaborates in one process is checked
+across module boundaries. The K_MAX 8 and 16 builds are
 elaborated whole in this way.
 
 Elaborated whole, a K_MAX 32 build needs 12 to 13 GB, because the two D&C
@@ -878,10 +878,11 @@ request of ``msv_dc_engine`` follows ``start`` and ``start_job``.
 
 The arcs work at the width of whole ports (every bit of the output depends
 on every bit of each input in its list) and the cone is walked wire by
-wire, so they can only add paths. A loop through a unit is never missed,
-but a loop reported through a stub need not exist bit for bit, and the
-whole K_MAX 8 and 16 builds are where such a report would be looked at
-first. A unit checked as its own top is held to a little more than before,
+wire, so they can only add paths to those that ``check`` follows in a
+whole build. A loop through a unit is therefore still reported (one was
+planted through a stub to see it, below), but a loop reported through a
+stub need not exist bit for bit, and the whole K_MAX 8 and 16 builds are
+where such a report would be looked at first. A unit checked as its own top is held to a little more than before,
 since ``opt_clean`` can no longer remove logic whose outputs the parent
 leaves unread, and every input of a stub counts as read.
 
