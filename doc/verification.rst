@@ -901,11 +901,12 @@ leaves unread, and every input of a stub counts as read.
 Planted faults
 ^^^^^^^^^^^^^^
 
-The faults below were planted in three copies of the RTL, never
-committed, to see that the split elaboration of the default build still
-catches them. Each copy was checked with ``make -k -j3`` on the parts that
-hold its faults. A part stops at the first check that fails, so faults
-that share a part were put in different copies.
+The faults below were planted in four copies of the RTL, never committed,
+to see that the split elaboration of the default build still catches
+them. Each copy was checked with ``make -k -j3`` on the parts that hold
+its faults. A part stops at the first check that fails, and a parent does
+not run when a part below it fails, so faults were put in separate copies
+wherever one could hide another.
 
 .. list-table::
    :header-rows: 1
@@ -919,24 +920,24 @@ that share a part were put in different copies.
      - ``msv_top``, ``check`` reports one net with two drivers (the flop
        behind ``hh_dc_start`` and the OR of the two engine done bits in
        msv_dc)
-   * - 1
-     - default of ``div_op`` removed from the request ``always_comb`` of
-       ``msv_dcvec_lane``
-     - ``msv_dcvec_lane``, ``check`` reports 396 loops through ``div_op``
    * - 2
      - latch: the ``p_q`` flop of ``msv_hh_lane`` written as
        ``always_latch``
      - ``msv_top``, the latch select fails on 2,048 latch cells (64 bits
        in each of the 32 lanes)
-   * - 2
-     - the datapath flops of ``msv_dcsec_lane`` written as
-       ``always_latch``
-     - ``msv_dcsec_lane``, ``check`` reports 67 loops
    * - 3
      - loop through a stub: msv_dc ORs the T read request
        ``engine_t_valid`` of each engine into that engine's ``start``
      - ``msv_top``, ``check`` reports two loops (one per engine) through
        the arc from ``start`` to ``t_rd_valid`` of the engine stub
+   * - 4
+     - default of ``div_op`` removed from the request ``always_comb`` of
+       ``msv_dcvec_lane``
+     - ``msv_dcvec_lane``, ``check`` reports 396 loops through ``div_op``
+   * - 4
+     - the datapath flops of ``msv_dcsec_lane`` written as
+       ``always_latch``
+     - ``msv_dcsec_lane``, ``check`` reports 67 loops
 
 Note that ``read_slang`` does not turn a variable that keeps its value in
 ``always_comb`` into a latch cell. It feeds the old value back through a
