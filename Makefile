@@ -59,25 +59,53 @@ lint-format:
 	done; exit $$status
 
 # Elaboration
-# Every shipped build is elaborated. A flattened K_MAX 32 build does not fit in the
-# machine's memory, so those three are checked module by module (doc/verification.rst,
-# section Continuous integration), and the flattened K_MAX 8 and 16 builds find the
-# loops that cross units. Every build but K_MAX 8 needs more than 6 GB and takes the
-# lock, so make -j runs at most one of them beside the K_MAX 8 build.
+# read_slang flattens the whole design into one module, so each check below sees the nets
+# between modules. Elaborated that way a K_MAX 32 build needs 12 to 13 GB, so those builds
+# are split into parts: each unit of ELAB_UNITS is elaborated as its own top, once however
+# often it is instantiated, and its parent (ELAB_STUBS_<parent>) sees it as a stub written
+# by dv/elab/stub_units.py. A stub reads every input and drives every output from a flop,
+# and an output that the unit's own part found reachable from inputs through logic alone
+# also takes those inputs without a flop, so the parent still finds an undriven or multiply
+# driven net and a loop through the unit (doc/verification.rst, section Continuous
+# integration). A unit's part therefore runs before its parent's. The largest process is
+# the whole K_MAX 16 build at about 5.3 GB and a K_MAX 32 top part needs 3.4 GB, so no target
+# takes a lock and make -j3 elab stays near 12 GB.
 ELAB_BUILDS := default k8 k16 m32 m64
 ELAB_FLAT_BUILDS := k8 k16
-ELAB_SMALL_BUILDS := k8
-ELAB_LOCK := build/elab/big.lock
+ELAB_SPLIT_BUILDS := $(filter-out $(ELAB_FLAT_BUILDS),$(ELAB_BUILDS))
+ELAB_UNITS := msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops msv_dc_engine
+ELAB_STUBS_msv_top := msv_dc_engine
+ELAB_STUBS_msv_dc_engine := msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops
+ELAB_CHECKS = hierarchy -check -top $(1); proc; opt_clean; check -assert; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+comma := ,
+empty :=
+space := $(empty) $(empty)
 
 elab: $(addprefix elab-,$(ELAB_BUILDS))
 
-elab-%: FORCE
+$(addprefix elab-,$(ELAB_FLAT_BUILDS)): elab-%: FORCE
 	@mkdir -p build/elab
-	$(if $(filter $*,$(ELAB_SMALL_BUILDS)),,flock $(ELAB_LOCK)) $(YOSYS) -q -l build/elab/$*.log \
-	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; hierarchy -check -top msv_top; proc; \
-	  $(if $(filter $*,$(ELAB_FLAT_BUILDS)),flatten;) opt_clean; check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	$(YOSYS) -q -l build/elab/$*.log \
+	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; $(call ELAB_CHECKS,msv_top)"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# One part of a split build, named elab-<build>/<top>
+define ELAB_PART_RULE
+elab-$(1)/$(2): $(addprefix elab-$(1)/,$(ELAB_STUBS_$(2))) FORCE
+	@mkdir -p build/elab/$(1)
+	python3 dv/elab/stub_units.py --list rtl/builds/msv_$(1).f --top $(2) --out build/elab/$(1)/$(2).f \
+	  --arcs build/elab/$(1) --stub=$(subst $(space),$(comma),$(ELAB_STUBS_$(2)))
+	$(YOSYS) -q -l build/elab/$(1)/$(2).log -p "read_slang -f build/elab/$(1)/$(2).f --top $(2); \
+	  $$(call ELAB_CHECKS,$(2))$(if $(filter $(2),$(ELAB_UNITS)),; script build/elab/$(1)/$(2)_arcs.ys)"
+endef
+
+define ELAB_SPLIT_RULES
+elab-$(1): $(addprefix elab-$(1)/,msv_top $(ELAB_UNITS))
+	@echo "elab $(1): no latch, loop, undriven or multiply driven net"
+$(foreach part,msv_top $(ELAB_UNITS),$(eval $(call ELAB_PART_RULE,$(1),$(part))))
+endef
+$(foreach build,$(ELAB_SPLIT_BUILDS),$(eval $(call ELAB_SPLIT_RULES,$(build))))
 
 # Tests
 test:

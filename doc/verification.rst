@@ -770,8 +770,7 @@ Continuous integration
 apt-get when it is missing and the Python packages with pip, and then runs
 four make targets, printing the time of each. Lint runs first. Elab then
 starts in the background and runs beside test and, once test is done,
-beside mutants, because elaboration is mostly one Yosys process and
-memory, while the regression and the mutants are mostly processor time.
+beside mutants, three Yosys processes at a time.
 Every target must pass, and a check that cannot run fails its target.
 
 .. list-table::
@@ -786,8 +785,9 @@ Every target must pass, and a check that cannot run fails its target.
        ``verible-verilog-format --verify`` on every file under ``rtl/``
        (a failure names the file)
    * - elab
-     - ``make -j2 elab``
-     - Yosys on the five shipped builds, flattened for K_MAX 8 and 16
+     - ``make -j3 elab``
+     - Yosys on the five shipped builds, K_MAX 8 and 16 whole and the
+       K_MAX 32 builds in parts (section Elaboration)
    * - test
      - ``make test``
      - Every unit test of ``dv/regress.list`` and every ``ci`` line of
@@ -873,10 +873,23 @@ in full. A row is killed when its test exits with an error or reports a
 failed check, and the testbench's own cycle watchdog counts. A build error
 is no kill, and neither is the runner's wall-clock time-out (1,800 s).
 
+A row names its line by number and by its old text. When the line at that
+number no longer holds the text, because lines were added or removed above
+it, the runner looks for the text elsewhere in the file. Text that occurs
+once is taken where it is. Text that occurs more than once (M01, a loop
+header that appears six times in ``msv_cmd_fetch.sv``) is followed through
+git: the runner takes the file as it was in the commit that last wrote the
+row, checks that the recorded line held the text there, and carries the
+line through the differences to the current file. Without that history it
+takes the occurrence nearest the recorded line, and a tie goes to the later
+one. A row whose text is gone from the file fails as ``line gone``.
+``run_mutants.py --where`` prints the line each row would plant and runs
+nothing.
+
 The runner prints one line per row as soon as the row ends: ``KILLED``,
 ``WAIVED`` (proved equivalent, reason in ``dv/mutants/waivers.txt``),
 ``KNOWN`` (a survivor listed in ``dv/mutants/known_survivors.txt``) or
-``FAIL``, then the row, its line, its test, its time and the outcome. It
+``FAIL``, then the row, the line it planted, its test, its time and the outcome. It
 closes with one ``failed:`` line for each failing row and
 ``N passed, M failed: <ids>``, so the end of a log that was cut short still
 names the failing rows. The output of each test is in
@@ -885,19 +898,195 @@ names the failing rows. The output of each test is in
 Elaboration
 ~~~~~~~~~~~
 
-Yosys reads every shipped build with ``read_slang``, runs ``proc`` and
-``check -assert``, and fails on any latch. The K_MAX 8 and 16 builds are
-flattened first, so a combinational loop that crosses units is found too.
-The K_MAX 32 builds (default, m32 and m64) are checked module by module
-only. The default build needs about 12 GB unflattened, and flattening
-copies every lane module once per instance, so we did not try it on the
-shared machine. Loops that cross units are therefore checked on the
-smaller builds, which have the same modules at smaller sizes, and the
-known issues list the gap. The flattened K_MAX 16 build and the m32 build
-both stopped at a 6 GB address-space limit, so every build except K_MAX 8
-takes a lock in ``build/elab``, one at a time, and ``make -j2 elab`` runs
-the K_MAX 8 build beside them. The flattened K_MAX 8 build took 5.6
-minutes and 3.4 GB.
+Yosys reads a build with ``read_slang``, runs ``proc`` and ``check
+-assert``, and fails on any latch cell. ``check`` reports a combinational
+loop, a net with more than one driver and a net that is read but never
+driven. ``read_slang`` flattens the design into a single module by itself
+(the logs of the whole K_MAX 8, 16 and default builds list the one
+module msv_top), so whatever it elaborates in one process is checked
+across module boundaries. The K_MAX 8 and 16 builds are
+elaborated whole in this way.
+
+Elaborated whole, a K_MAX 32 build needs 12 to 13 GB, because the two D&C
+engines each carry 32 copies of three lane modules. The default, m32 and
+m64 builds are therefore split into parts, which run as separate processes.
+The units in ``ELAB_UNITS`` in the Makefile (``msv_dcvec_lane``,
+``msv_dcsec_lane``, ``msv_dc_lane_ops`` and ``msv_dc_engine``) are each
+elaborated as their own top with the defines of the build, and so only
+once however many instances there are. Each parent sees its units as stubs
+(``ELAB_STUBS_<parent>``): ``msv_dc_engine`` sees its three lane modules,
+and ``msv_top`` sees the two engines. Everything else (Gram, Householder,
+back transformation, U builder, control, DMA and the rest of msv_dc) is
+flattened in the ``msv_top`` part as before.
+
+``dv/elab/stub_units.py`` writes the file list of a part and its stubs. A
+stub keeps the header of the unit and replaces the body by one parity bit
+of all inputs, from which a flop drives every output. So every input of the
+unit is read and every output has exactly one driver, and the parent still
+finds an undriven input or an output that meets a second driver. The
+script stops on a unit with parameters, because its own part would check
+one parameter set only, and on a port it cannot read.
+
+To keep the loop check, each unit's own part also writes its arcs
+(``build/elab/<build>/<unit>.arcs``): for every output, the inputs that
+reach it through logic alone. Yosys walks the input cone of the output
+and enters a flop only through its asynchronous ports, as ``check`` does,
+and the script stops on a clocked memory read, which the units do not
+have. The stub then drives such an output from the parity of those inputs
+as well as from its flop. A unit's part therefore runs before its
+parent's, so ``msv_top`` waits for the engine and the engine for its lanes.
+At K_MAX 8 the arcs are these, for example: the lane request ``ops_req``
+of both lane modules depends on ``ops_res`` and the lane's control inputs
+in the same cycle, ``msv_dc_lane_ops`` has no arcs at all, and the T read
+request of ``msv_dc_engine`` follows ``start`` and ``start_job``.
+
+The arcs work at the width of whole ports (every bit of the output depends
+on every bit of each input in its list) and the cone is walked wire by
+wire, so they can only add paths to those that ``check`` follows in a
+whole build. A loop through a unit is therefore still reported (one was
+planted through a stub to see it, below), but a loop reported through a
+stub need not exist bit for bit, and the whole K_MAX 8 and 16 builds are
+where such a report would be looked at first. A unit checked as its own top is held to a little more than before,
+since ``opt_clean`` can no longer remove logic whose outputs the parent
+leaves unread, and every input of a stub counts as read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What runs
+   * - ``make elab-k8``, ``make elab-k16``
+     - the whole build in one process
+   * - ``make elab-<build>/<top>``
+     - one part of a split build, for example ``elab-default/msv_top``
+   * - ``make elab-<build>``
+     - every part of a split build, side by side under ``make -j``
+
+Planted faults
+^^^^^^^^^^^^^^
+
+The faults below were planted in four copies of the RTL, never committed,
+to see that the split elaboration of the default build still catches
+them. Each copy was checked with ``make -k -j3`` on the parts that hold
+its faults. A part stops at the first check that fails, and a parent does
+not run when a part below it fails, so faults were put in separate copies
+wherever one could hide another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy
+     - Fault
+     - Part and result
+   * - 1
+     - multiply driven net: ``dc_back_start`` in ``msv_top`` made a
+       ``wire`` with a second ``assign`` from ``hh_dc_start``
+     - ``msv_top``, ``check`` reports one net with two drivers (the flop
+       behind ``hh_dc_start`` and the OR of the two engine done bits in
+       msv_dc)
+   * - 2
+     - latch: the ``p_q`` flop of ``msv_hh_lane`` written as
+       ``always_latch``
+     - ``msv_top``, the latch select fails on 2,048 latch cells (64 bits
+       in each of the 32 lanes)
+   * - 3
+     - loop through a stub: msv_dc ORs the T read request
+       ``engine_t_valid`` of each engine into that engine's ``start``
+     - ``msv_top``, ``check`` reports two loops (one per engine) through
+       the arc from ``start`` to ``t_rd_valid`` of the engine stub
+   * - 4
+     - default of ``div_op`` removed from the request ``always_comb`` of
+       ``msv_dcvec_lane``
+     - ``msv_dcvec_lane``, ``check`` reports 396 loops through ``div_op``
+   * - 4
+     - the datapath flops of ``msv_dcsec_lane`` written as
+       ``always_latch``
+     - ``msv_dcsec_lane``, ``check`` reports 67 loops
+
+Note that ``read_slang`` does not turn a variable that keeps its value in
+``always_comb`` into a latch cell. It feeds the old value back through a
+multiplexer, so ``check`` reports a loop and the part fails before the
+latch select runs. An ``always_latch`` whose assignments are not all
+conditional goes the same way, and slang warns that no latch was inferred.
+
+Measurements
+^^^^^^^^^^^^
+
+The figures below were taken on the shared machine at a load average of 23
+to 40 on eight cores, with other builds holding most of the memory, so
+the wall-clock times are up to four times the CPU times and far longer
+than in CI. Peak memory is the largest resident set of one process. The
+parts are those of one ``make -j3 elab`` run, in which the other builds ran
+beside them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What was measured
+     - Wall clock
+     - CPU (user + system)
+     - Peak memory
+   * - ``make elab-default`` before the split
+     - last whole CI run
+     - 958 s
+     - not recorded
+     - 13.0 GB
+   * - ``make elab-default`` before the split
+     - again here, stopped by the kernel in ``proc`` when the machine ran
+       out of memory
+     - 827 s (709 s in ``read_slang``)
+     - 250 s up to then
+     - 6.4 GB up to then
+   * - ``make elab-default/msv_top``
+     - with the D&C engines as stubs
+     - 314 s
+     - 161 s
+     - 3.4 GB
+   * - ``make elab-default/msv_dc_engine``
+     - with the three lane modules as stubs
+     - 80 s
+     - 36 s
+     - 0.70 GB
+   * - ``make elab-default/msv_dcvec_lane``, ``msv_dcsec_lane``,
+       ``msv_dc_lane_ops``
+     - one lane each
+     - 2 to 12 s
+     - 1 to 5 s
+     - 0.06 to 0.12 GB
+   * - ``make elab-k16``
+     - the whole build
+     - 491 s
+     - 263 s
+     - 5.3 GB
+   * - ``make elab-k8``
+     - the whole build
+     - 206 s
+     - 117 s
+     - 2.7 GB
+   * - ``make -j3 elab``
+     - all five builds
+     - 643 s
+     - 976 s
+     - 5.3 GB (``elab-k16``)
+
+Most of the memory of the whole default build goes into the 192 lane
+instances of the two D&C engines (two engines of 32 lanes with three lane
+modules each), which ``read_slang`` copies into the flat netlist one by
+one. In the stopped run ``read_slang`` peaked at 3.8 GB and took 709 s
+(about 200 s of CPU), and the process then grew to 6.4 GB in ``proc`` on
+that one large module, so most of the 13 GB of the CI run came in
+``proc``, ``opt_clean`` and ``check`` after the import. One whole
+msv_dc_engine at K_MAX 32 did not fit in a 6 GB address space on its own,
+which is why its lane modules are parts of their own. The rest of the
+design, elaborated in the ``msv_top`` part, needs 3.4 GB.
+
+Each K_MAX 32 build now takes 190 to 205 s of CPU in all, so the three
+take 590 s, where the last CI run spent 958, 1,301 and 709 s of wall clock
+on them one after another. The whole K_MAX 16 build is now the longest
+and the largest job. ``make -j3 elab`` was not run on an idle machine, so
+its time in CI is not known. At three jobs its CPU time of 976 s puts it
+at no less than about 330 s.
 
 Testbench build
 ~~~~~~~~~~~~~~~
@@ -1077,5 +1266,8 @@ and, for about 20 minutes, another build, a formal run and a unit test.
        958 s (13.0 GB), K_MAX 16 flattened 309 s (5.1 GB), M_MAX 32
        1,301 s (12.1 GB) and M_MAX 64 709 s (12.7 GB)
 
-Elab is now the longest step, so the run takes about lint plus elab. Two
-K_MAX 32 elaborations do not fit in memory side by side.
+Elab was the longest step, but it ran beside test and mutants and ended
+at about 3,545 s, while lint, test and mutants in series took 4,214 s, so
+the run took about lint plus test plus mutants. Two whole K_MAX 32
+elaborations did not fit in memory side by side, which the split described
+under Elaboration removes.
