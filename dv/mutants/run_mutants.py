@@ -148,8 +148,10 @@ def apply_and_run(row, timeout):
         return "survived (wall-clock time-out after %d s is no kill)" % timeout, ""
     open(os.path.join(WORK, row["id"] + ".log"), "w").write(output)
     summary = SUMMARY.findall(output)
-    if code != 0 and COMPILE_FAIL.search(output) and not RAN.search(output):
-        return "build error", output
+    # Only a test that ran can kill. A compiler killed by the kernel or a crash before the
+    # simulation started prints no error line, and is a failed build, not a kill.
+    if code != 0 and not RAN.search(output):
+        return "build error" if COMPILE_FAIL.search(output) else "no test ran (exit %d)" % code, output
     if code != 0 or (summary and int(summary[-1][1]) > 0):
         return "killed", output
     return "survived", output
