@@ -17,7 +17,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
 # A failure is a build error only when a compiler failed and the simulation never ran
 COMPILE_FAIL = re.compile(r"Exiting due to \d+ error|: error: ")
-RAN = re.compile(r"S i m u l a t i o n|Verilog \$stop|Verilog \$finish|Assertion failed|passed, \d+ failed")
+RAN = re.compile(r"S i m u l a t i o n|%Fatal|%Error: [^ ]+: Verilog|Verilog \$stop|Verilog \$finish|Assertion failed|passed, \d+ failed")
 SUMMARY = re.compile(r"(\d+) passed, (\d+) failed")
 
 
