@@ -266,18 +266,23 @@ page.
        4 × 52 = 208 cycles after stage 4 finished, and a write response
        within WRITE_ALLOW of it comes after the reservation end.
      - medium
-     - None yet. The drain bound should count the bursts that the port
-       forms. The Exports section now gives the rule by which the port
-       cuts an export into bursts and notes the shortfall.
-     - None yet, listed in the known issues. Worked by reading the RTL,
-       not run.
+     - The drain bound counts the bursts that the port forms,
+       D = 112 × N + WRITE_ALLOW, from the export's segments and
+       addresses (msv_cmd_calc, the Exports section).
+     - Top-level tests ``drain_sv_t7`` (K_MAX 8 and 16) and
+       ``drain_sv_t3`` (K_MAX 16) overran on the old RTL with memory
+       inside WRITE_ALLOW and pass on the new one. msv_cmd unit test
+       burst-count cases.
    * - R2-3
      - U at M = 36, T = 16 with ``u_stride`` 320 goes out as 16 bursts of
        9 beats against 9 booked turns. A K = 10 Gram export at 0x0F00
        crosses 0x1000 and takes two bursts against one turn.
      - medium
-     - None yet, as R2-2.
-     - None yet, listed in the known issues.
+     - As R2-2.
+     - msv_cmd unit test burst-count cases (every example of the Exports
+       table). Top-level tests ``drain_u_m36`` and ``drain_gram_4k``
+       check the new bound, and pass on both RTLs, because no top-level
+       traffic put these two shapes past the old bound.
    * - R2-4
      - A timebase jump between a producer's finish and a stopped export's
        reservation end: wb_time could be read as the finish plus D or as
@@ -285,31 +290,38 @@ page.
      - medium
      - wb_time is the timebase sampled in the cycle the export ends. A
        remaining fault is listed: the ends of two exports are compared by
-       timebase value, so a backward jump between them can name the
-       earlier end (low).
-     - None yet. No test places a jump inside an export's drain.
+       timebase value, so a backward jump between them could name the
+       earlier end. The later end is now chosen on the internal counter
+       (msv_cmd_exports).
+     - msv_cmd unit test ``wb jump`` (fails on the old RTL), top-level
+       test ``drain_jump`` (forward and backward jumps inside a stopped
+       Gram drain).
    * - R2-5
      - WRITE_ALLOW written while a job is in flight: its export end could
        be read with either value.
      - medium
      - WRITE_ALLOW and PREFETCH_ALLOW are read by each job when its
        admission check begins, and the reservation keeps that end.
-     - None yet.
+     - msv_cmd unit test ``write allow in flight``, top-level test
+       ``write_allow_change``. A write during the check itself is not
+       tested.
    * - R2-6
      - A stopped export that ends before the deadline: DEADLINE_MISS could
        be read as set, because the results were never all written.
      - medium
      - DEADLINE_MISS is set when the job ran and wb_time is later than
        deadline_time. A stopped export reports WRITE_OVERRUN alone.
-     - msv_cmd unit test ``wb deadline`` (wb_time equal to and one after
-       deadline_time). The stopped case is not tested.
+     - msv_cmd unit tests ``wb deadline`` (wb_time equal to and one after
+       deadline_time) and ``stop deadline``, top-level test
+       ``overrun_deadline`` (the stopped case).
    * - R2-7
      - The last write response arrives exactly at the reservation end F.
      - medium
      - The export is complete when its last response arrives in cycle
        F − 3 or earlier, because the response takes three cycles to reach
        the reservation. A later one sets WRITE_OVERRUN.
-     - None yet at the boundary.
+     - msv_cmd unit test ``response boundary`` (last response at F − 3
+       complete, at F − 2 WRITE_OVERRUN with wb_time F).
    * - R2-8
      - Ring 0 has no free completion place, so its job B is not a head,
        and a later-released job C of ring 1 is admitted first. B is then
@@ -327,14 +339,17 @@ page.
      - medium
      - The check is cancelled and selection starts again after the
        one-cycle wait, so the new head can be the candidate.
-     - None yet.
+     - msv_cmd unit test ``higher known`` (the higher head becomes known
+       1, 3 and 5 cycles into the check).
    * - R2-10
      - A record response or a CRING_TAIL write frees a ring's slot or
        place in the cycle of a selection.
      - medium
      - A row of the concurrent-events table: the selection goes ahead and
-       the ring counts as refilling from the next cycle.
-     - None yet.
+       the ring counts as refilling from the next cycle. A head that
+       enters the window is selected in the next cycle.
+     - msv_cmd unit test ``refill at selection`` (a CRING_TAIL write and a
+       record response swept across the selection cycle).
    * - R2-11
      - ENABLE is cleared while a descriptor read is in flight: the
        descriptor could be taken or dropped.
@@ -361,15 +376,16 @@ page.
      - medium
      - It is checked 9 cycles after its last read beat, and both figures
        of 9 include the one-cycle wait.
-     - None yet for the landed head. ``lead boundary`` and ``window
-       boundary`` cover the other two check cycles.
+     - msv_cmd unit tests ``landed lead`` (R at PREFETCH_ALLOW + 40, 41
+       and 42 after the last read beat), ``lead boundary`` and ``window
+       boundary``.
    * - R2-13
      - A slot-relative release fixed at strobe n that lies beyond strobe
        n + 1 could be rejected as a past slot.
      - medium
      - d is evaluated only until the release is known, and a fixed
        release stands.
-     - None yet.
+     - msv_cmd unit test ``fixed release``.
    * - R2-14
      - Whether a rejected head takes an admission sequence number, which
        decides the bank and engine of the next job.
@@ -382,7 +398,7 @@ page.
      - medium
      - A row of the concurrent-events table: the check is cancelled and
        the head is checked again against the corrected time.
-     - None yet.
+     - msv_cmd unit test ``jump at check`` (backward and forward jumps).
    * - R2-16
      - The owner of the shared operators in the two cycles where an
        iteration's tau lands after the next phase has started.
@@ -410,3 +426,96 @@ page.
      - The tree of level l (17 l cycles) is longer than B + 10 at every
        level up to K_MAX = 32.
      - Not applicable.
+
+Review of the burst-count drain bound
+-------------------------------------
+
+The drain bound of an export bank was changed from 112 cycles per 16 beats
+to 112 cycles per write burst, counted from the export's segments and
+addresses. The change was reviewed from the requirements and the interface
+specification alone. Every burst count that the text gives was recomputed,
+and the 112 cycles per burst were checked against the rest of the write
+port's description. The text was then corrected where the findings
+showed a fault or two readings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - Gram at K = 1 whose last write response arrives in cycle F − 1.
+       One paragraph calls the export complete because its last response
+       came before F, another sets WRITE_OVERRUN because it came after
+       F − 3, and wb_time is F − 1 or F depending on which is read.
+       With deadline_time F − 1 the two readings also differ on
+       DEADLINE_MISS.
+     - medium
+     - The F − 3 rule is the only test for WRITE_OVERRUN, and a flagged
+       export ends at the response of the last burst it issued or at F,
+       whichever is later.
+     - msv_cmd unit test ``response boundary``.
+   * - R3-2
+     - The example of a K = 12 Gram export that ends 480 cycles after
+       stage 1 gave no address. At ``gram_addr`` 0x0FE0 the export
+       leaves as three bursts and ends 592 cycles after.
+     - low
+     - The example names a 4 KB-aligned ``gram_addr``.
+     - Not applicable.
+   * - R3-3
+     - The write port's requesters were not named, so the 112 cycles could
+       be read as one requester per export (SIGMA and V apart) or one per
+       ready record, which needs more than 112 cycles a round.
+     - medium
+     - One requester per export bank, SIGMA and V together, and one for
+       the records. The order in the round is free.
+     - None yet.
+   * - R3-4
+     - No limit on outstanding write bursts was given, so the port could
+       be read as waiting for each response before the next burst.
+       With 16 bursts outstanding and write responses slower than about
+       240 cycles, the round of short bursts takes longer than 112 cycles
+       (seven 1-beat bursts and a 256-cycle response give about 114).
+     - medium
+     - The limit of 16 outstanding write bursts is stated, and the
+       shortfall for slow responses and short bursts is listed as a
+       known issue.
+     - None yet, listed in the known issues.
+   * - R3-5
+     - Which bytes are left unwritten with WSTRB low: only the tail of an
+       export's last beat, or the padding after every column.
+     - low
+     - The padding after every segment is never written.
+     - None yet.
+   * - R3-6
+     - A segment that starts exactly on a 4 KB boundary has c = 0 under
+       "starts c beats before a 4 KB boundary".
+     - low
+     - c counts to the next boundary after the segment's start.
+     - msv_cmd unit test burst-count cases.
+   * - R3-7
+     - Retire waited for "all write responses" of a stopped export, which
+       never come for bursts it did not issue.
+     - low
+     - A job retires when every requested export has ended.
+     - Top-level overrun tests (``overrun_gram`` and the other
+       overrun and stall tests): a job with a stopped export retires and
+       writes its record.
+   * - R3-8
+     - WRITE_ALLOW 0xFFFF_FF00 with N = 3 gives D above 2^32, which a
+       32-bit sum would wrap to 80 cycles.
+     - low
+     - The bound is formed at full width and never wraps.
+     - None yet.
+   * - R3-9
+     - The interval target of 2,500 cycles at M = 64, K = 16, T = 16 with
+       export addresses chosen so that every U column crosses a 4 KB
+       boundary (33 bursts for int16 U).
+     - low
+     - The export bank bound is 2,262 cycles in that worst case, below the
+       target. The Schedule page gives it.
+     - Worked from the schedule table, not run.

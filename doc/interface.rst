@@ -584,8 +584,9 @@ Admission
 
   * R is at least PREFETCH_ALLOW + 32 cycles ahead of the cycle in which
     the check is made. When admission is idle and no ring refills, a head
-    that was known before it entered the window is checked in the cycle in
-    which the timebase equals R − ADMIT_WINDOW + 7, and a head of a slot
+    that was known before it entered the window is selected in the cycle
+    in which the timebase equals R − ADMIT_WINDOW + 1 and checked when it
+    equals R − ADMIT_WINDOW + 7, and a head of a slot
     that begins with a strobe is checked when the timebase equals
     SLOT_TIME + 9. A head that is eligible when it lands is checked 9
     cycles after the last read beat of its descriptor. The two figures of
