@@ -2,7 +2,7 @@
 
 DC_BUILD := build/dc
 DC_RTL := rtl/msv_pkg.sv rtl/msv_sched_pkg.sv $(shell cat rtl/fpu/files.f) $(shell cat rtl/dc/files.f)
-DC_CHECKERS := $(wildcard rtl/dc/msv_dc*_chk.sv)
+DC_CHECKERS := $(wildcard rtl/dc/msv_dc*_chk.sv) rtl/common/msv_ram_chk.sv
 DC_CFLAGS := -O2 -ffp-contract=off -fno-math-errno -std=c11 -Wall -Wextra
 # dv/model/rules.mk is read after this file, so its variables are not set yet here
 DC_MODEL_DIR := dv/model
@@ -10,6 +10,8 @@ DC_MODEL_LIB := build/model/libmsv_model.so
 DC_C_SRCS := dv/dc/dc_tb_dpi.c $(wildcard $(DC_MODEL_DIR)/msv_fp.c $(DC_MODEL_DIR)/msv_model*.c) \
   $(DC_MODEL_DIR)/msv_dpi.c
 DC_BUILDS := default k8
+# Builds with their own targets that dc-test leaves out
+DC_EXTRA_BUILDS := k8macro
 DC_CXX_JOBS ?= 2
 
 # Test groups of tb_dc.sv (+TEST=<group>), one simulation each
@@ -20,9 +22,11 @@ DC_RANDOM_STATE_SEED := 7
 
 DC_DEFINES_default :=
 DC_DEFINES_k8 := +define+MSV_K_MAX=8 +define+MSV_M_MAX=32
+# The lane RAMs on the fakeregfile models instead of the flop arrays
+DC_DEFINES_k8macro := $(DC_DEFINES_k8) +define+MSV_RAM_MACROS
 
-.PHONY: dc-test dc-test-ref dc-lint dc-build $(addprefix dc-test-,$(DC_BUILDS)) \
-  $(foreach build,$(DC_BUILDS),$(addprefix dc-test-$(build)-,$(DC_GROUPS)))
+.PHONY: dc-test dc-test-ref dc-lint dc-build $(addprefix dc-test-,$(DC_BUILDS) $(DC_EXTRA_BUILDS)) \
+  $(foreach build,$(DC_BUILDS) $(DC_EXTRA_BUILDS),$(addprefix dc-test-$(build)-,$(DC_GROUPS)))
 
 dc-test: dc-test-ref $(addprefix dc-test-,$(DC_BUILDS))
 
@@ -70,7 +74,7 @@ dc-test-$(1): $(addprefix dc-test-$(1)-,$(DC_GROUPS))
 $(addprefix dc-test-$(1)-,$(DC_GROUPS)): dc-test-$(1)-%: $(DC_BUILD)/$(1)/Vtb_dc
 	$(call DC_SIM,$(1),$$*,$(1)-$$*)
 endef
-$(foreach build,$(DC_BUILDS),$(eval $(call DC_RUN,$(build))))
+$(foreach build,$(DC_BUILDS) $(DC_EXTRA_BUILDS),$(eval $(call DC_RUN,$(build))))
 
 dc-lint:
 	verilator --lint-only -Wall --top-module msv_dc $(DC_RTL) $(DC_CHECKERS) dv/dc/lint.vlt

@@ -54,6 +54,7 @@ module msv_dcvec_ram
   logic u_wr_en;
   logic [KIDX_W-1:0] u_wr_addr;
   msv_fp32_t u_wr_data;
+  logic u_rd_en_a;
   logic [KIDX_W-1:0] u_rd_addr_a;
   logic [KIDX_W-1:0] u_rd_addr_b;
 
@@ -130,12 +131,16 @@ module msv_dcvec_ram
   );
 
   // U RAM ports, two copies for the two reads of a rotation
+  //
+  // The scaling pass of the eigenvectors reads copy a alone. Copy b stays idle there,
+  // because a read of it would meet the write of row 0 in cycle B + 36.
   always_comb begin
     logic [STEP_W-1:0] jw;
     u_wr_en     = 1'b0;
     u_wr_addr   = '0;
     u_wr_data   = FP32_ZERO;
     u_rd_en     = 1'b0;
+    u_rd_en_a   = 1'b0;
     u_rd_addr_a = '0;
     u_rd_addr_b = '0;
     jw          = '0;
@@ -149,7 +154,7 @@ module msv_dcvec_ram
           else u_wr_data = (jw == STEP_W'(offset)) ? FP32_ONE : FP32_ZERO;
         end
         if ((ctrl.step >= block + STEP_W'(33)) && (ctrl.step < (block << 1) + STEP_W'(33))) begin
-          u_rd_en     = active && live_q;
+          u_rd_en_a   = active && live_q;
           u_rd_addr_a = KIDX_W'(ctrl.step - block - STEP_W'(33));
         end
         if ((ctrl.step >= block + STEP_W'(36)) && (ctrl.step < (block << 1) + STEP_W'(36)) &&
@@ -163,6 +168,7 @@ module msv_dcvec_ram
       PH_UNDO: begin
         if (undo_slot && undo_hit && active) begin
           u_rd_en     = 1'b1;
+          u_rd_en_a   = 1'b1;
           u_rd_addr_a = KIDX_W'(undo_pos);
           u_rd_addr_b = KIDX_W'(undo_partner);
         end
@@ -180,6 +186,7 @@ module msv_dcvec_ram
       PH_MMUL: begin
         if (mm_issue && active) begin
           u_rd_en     = 1'b1;
+          u_rd_en_a   = 1'b1;
           u_rd_addr_a = KIDX_W'(rank[KIDX_W'(base)+KIDX_W'(mm_col)]);
           u_rd_addr_b = KIDX_W'(rank[KIDX_W'(base)+KIDX_W'(half)+KIDX_W'(mm_col)]);
         end
@@ -197,7 +204,7 @@ module msv_dcvec_ram
       .wr_en  (u_wr_en),
       .wr_addr(u_wr_addr),
       .wr_data(u_wr_data),
-      .rd_en  (u_rd_en),
+      .rd_en  (u_rd_en_a),
       .rd_addr(u_rd_addr_a),
       .rd_data(u_rd_a)
   );
