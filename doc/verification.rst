@@ -305,6 +305,17 @@ plan, section "D&C unit test". ``make dc-test-ref`` runs the model's D&C
 stage alone against ``numpy.linalg.eigvalsh`` over every K and the
 degenerate cases, with the same bounds.
 
+The RAM wrapper checker (``msv_ram_chk``) is bound here as well as the
+D&C checkers. The lane RAM checker (``msv_dcvec_ram_chk``) fails a read
+and a write of the same Q or U address in one cycle, so the results never
+depend on how a macro resolves that case. It also fails a Q read of the
+sort or the merge multiply outside the rows of the lane's own child block.
+The RAM address sum wraps modulo K_MAX, so such a read would otherwise
+return a stale row of another block without any range error.
+``make dc-test-k8macro`` runs the seven groups on the K_MAX = 8 build with
+the lane RAMs on the fakeregfile models (``+define+MSV_RAM_MACROS``), and
+``make dc-test`` leaves that build out.
+
 The C++ of the testbench is compiled after Verilator has exited, in 32
 groups, so a default build needs about 4.2 GB at most (in Verilator). It
 took 45 minutes with two compile jobs on a loaded machine, and the K_MAX = 8
