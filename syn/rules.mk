@@ -26,7 +26,7 @@ SYN_KEEP_msv_hh = msv_hh_lane msv_hh_store msv_hh_scalar $(SYN_FP_OPS)
 SYN_KEEP_msv_back = msv_back_lane msv_back_sort msv_back_store $(SYN_FP_OPS)
 SYN_KEEP_msv_gram = msv_gram_lane $(SYN_FP_OPS)
 SYN_KEEP_msv_ubuild = $(SYN_FP_OPS)
-SYN_KEEP_msv_dc_engine = msv_dcsec_lane msv_dcvec_lane
+SYN_KEEP_msv_dc_engine = msv_dcsec_lane msv_dcvec_lane msv_dc_lane_ops
 KEEP ?= 0
 SYN_KEEP ?= $(if $(filter 1,$(KEEP)),$(SYN_KEEP_$(UNIT)))
 
