@@ -35,6 +35,8 @@ SYN_PATHS_msv_hh = to:hh_dc_wr_data*
 SYN_PATHS_msv_dcsec_lane = from:pole* from:weight* from:live*
 SYN_PATHS_msv_dcvec_lane = from:pole* from:weight_z* from:root_tau* from:root_org* from:zh* \
                            from:q_rd_data*
+SYN_PATHS_msv_dc_lane_ops = from:sec_req* from:vec_req*
+SYN_PATHS_msv_dc_slice = from:ctrl* from:pole* from:weight* from:live* from:q_rd_data*
 SYN_PATHS ?= $(SYN_PATHS_$(UNIT))
 
 # Sources: the packages, then the lists of the build in order, one level of -f expanded
@@ -54,7 +56,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 SYN_STA_STEM = $(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan)
 SYN_NETLIST_DIR = $(SYN_UNIT_DIR)/results/asap7/$(UNIT)/base
 
-.PHONY: synth synth-ops synth-units synth-top
+.PHONY: synth synth-ops synth-units synth-top synth-join
 
 # A command prefix for the memory-hungry steps, such as a lock shared with other large jobs
 SYN_LOCK ?=
@@ -99,3 +101,31 @@ synth-top: BUILD = k8
 synth-top:
 	@mkdir -p build/syn/$(BUILD)
 	$(MAKE) --no-print-directory synth UNIT=msv_top BUILD=$(BUILD) SYN_STAGE=synth ABC_AREA=1
+
+# Blocks synthesized on their own with make synth, timed together under a wrapper netlist
+# syn/<unit>.v written for the default build
+SYN_JOIN_msv_dc_slice = msv_dcsec_lane msv_dcvec_lane msv_dc_lane_ops
+SYN_JOIN = $(SYN_JOIN_$(UNIT))
+SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_JOIN_LIBS = $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+                $(foreach m,fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 \
+                  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64, \
+                  $(SYN_LIB_DIR)/$(m).lib)
+SYN_JOIN_NETLISTS = $(foreach part,$(SYN_JOIN),$(SYN_DIR)/$(part)/results/asap7/$(part)/base/1_2_yosys.v)
+
+synth-join:
+	@test -n "$(SYN_JOIN)" || { echo "synth-join: no SYN_JOIN_$(UNIT) in syn/rules.mk"; exit 1; }
+	@for netlist in $(SYN_JOIN_NETLISTS); do \
+	  test -f $$netlist || { echo "synth-join: $$netlist missing, run make synth on it first"; exit 1; }; \
+	done
+	@mkdir -p $(SYN_NETLIST_DIR) $(SYN_UNIT_DIR)/reports
+	env JOIN_DIR=$(SYN_NETLIST_DIR) JOIN_TOP=$(UNIT) JOIN_WRAPPER=syn/$(UNIT).v \
+	  JOIN_LIBS="$(SYN_JOIN_LIBS)" JOIN_NETLISTS="$(SYN_JOIN_NETLISTS)" \
+	  JOIN_STAT=$(SYN_UNIT_DIR)/reports/synth_stat.txt yosys -c syn/join.tcl > $(SYN_UNIT_DIR)/join.log 2>&1
+	cp syn/constraint.sdc $(SYN_NETLIST_DIR)/1_synth.sdc
+	$(SYN_LOCK) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
+	  MSV_STA_STEM=1_synth MSV_STA_PATHS="$(SYN_PATHS)" > $(SYN_UNIT_DIR)/sta.log 2>&1
+	@python3 syn/slack.py $(UNIT) $(BUILD) join $(SYN_UNIT_DIR) $(SYN_RESULTS)

@@ -44,10 +44,26 @@ gain-based `repair_design -pre_placement` (the flow buffers again after global
 placement) before it reports the worst setup and hold path at the slow (WC)
 and fast (BC) corners. It restructures no logic.
 
-Hold slack from input ports to macro pins is -20 ps at both corners before
-clock tree synthesis, because the macros' hold requirement exceeds the 30 ps
-minimum input delay by that much. That is left to the hold repair after clock
-tree synthesis. `slack.py` fails a run on negative setup slack only.
+Every -20.0 ps hold figure in the tables below is an input port wired
+straight to a macro pin. The `fakeram7` and `fakeregfile` Liberty models give
+every input pin a flat 50 ps hold time, the same at both corners and for any
+slew, and the constraints give an input 30 ps of minimum delay, so a port with
+no gate between it and the macro misses by 20 ps. In msv_reflstore, for
+example, the worst hold path at both corners runs from `back_refl_rd_addr[0]`
+to `raddr_in[0]` of a `fakeregfile_128x64` through no cell at all. A probe of
+the same netlist found 2,496 endpoints with negative hold slack from input
+ports (32 macros with 78 address and data pins each, so every macro input
+pin), and the worst hold path from a register has +102.6 ps at the slow corner
+and +49.8 ps at the fast one.
+
+In the assembled design these pins are driven by registers of the
+neighbouring unit. A `DFFHQx4` has about 43 ps from clock to output at the
+fast corner in these reports (88 ps at the slow one), still short of the
+50 ps when it drives a macro pin directly, so a few ps of hold remain to be
+fixed there too. That is the job of the timing repair after clock tree
+synthesis (`repair_timing` in the flow's CTS step, which repairs setup and
+hold), which adds delay buffers in front of the pins with the real clock
+skew known. `slack.py` therefore fails a run on negative setup slack only.
 
 ## Memories
 
