@@ -56,7 +56,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 SYN_STA_STEM = $(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan)
 SYN_NETLIST_DIR = $(SYN_UNIT_DIR)/results/asap7/$(UNIT)/base
 
-.PHONY: synth synth-ops synth-units synth-top synth-join
+.PHONY: synth synth-ops synth-units synth-top synth-join synth-hold
 
 # A command prefix for the memory-hungry steps, such as a lock shared with other large jobs
 SYN_LOCK ?=
@@ -129,3 +129,10 @@ synth-join:
 	$(SYN_LOCK) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
 	  MSV_STA_STEM=1_synth MSV_STA_PATHS="$(SYN_PATHS)" > $(SYN_UNIT_DIR)/sta.log 2>&1
 	@python3 syn/slack.py $(UNIT) $(BUILD) join $(SYN_UNIT_DIR) $(SYN_RESULTS)
+
+# Hold paths of a unit already run with make synth, on the same netlist and with the same settings
+synth-hold:
+	@test -n "$(UNIT)" || { echo "synth-hold: set UNIT=<module>"; exit 1; }
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hold.tcl RUN_LOG_NAME_STEM=msv_hold \
+	  MSV_STA_STEM=$(SYN_STA_STEM) > $(SYN_UNIT_DIR)/hold.log 2>&1
+	@grep -E "^corner|slack \\(" $(SYN_UNIT_DIR)/hold.log

@@ -17,6 +17,8 @@ committed.
 | `make synth-ops` | every FP operator, floorplan level, with the speed ABC script |
 | `make synth-units` | every unit of the default build (`SYN_UNITS`), synthesized netlist, area ABC script |
 | `make synth-top [BUILD=k8]` | the whole design flattened, synthesized netlist, area ABC script |
+| `make synth-join UNIT=<wrapper>` | the netlists of `SYN_JOIN_<wrapper>` joined under `syn/<wrapper>.v`, then `sta.tcl` |
+| `make synth-hold UNIT=<module>` | the worst hold path from a register and the count of failing hold endpoints from input ports, on a netlist of `make synth` |
 
 None of these is part of CI. `SYN_LOCK` puts a command prefix in front of the
 timing step, such as a lock shared with other large jobs. `ABC_AREA=1`
@@ -50,9 +52,9 @@ every input pin a flat 50 ps hold time, the same at both corners and for any
 slew, and the constraints give an input 30 ps of minimum delay, so a port with
 no gate between it and the macro misses by 20 ps. In msv_reflstore, for
 example, the worst hold path at both corners runs from `back_refl_rd_addr[0]`
-to `raddr_in[0]` of a `fakeregfile_128x64` through no cell at all. A probe of
-the same netlist found 2,496 endpoints with negative hold slack from input
-ports (32 macros with 78 address and data pins each, so every macro input
+to `raddr_in[0]` of a `fakeregfile_128x64` through no cell at all.
+`make synth-hold UNIT=msv_reflstore SYN_STAGE=synth` finds 2,496 endpoints
+with negative hold slack from input ports on the same netlist (32 macros with 78 address and data pins each, so every macro input
 pin), and the worst hold path from a register has +102.6 ps at the slow corner
 and +49.8 ps at the fast one.
 
