@@ -147,15 +147,15 @@ Measured with `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, the
 settings of `make synth-units`, one unit at a time. Slack is in ps,
 area in µm² from the Yosys report including macros. WC is the slow corner and
 BC the fast one. The target is positive setup slack at both corners at
-3,000 ps. The figures are for the RTL of commit 7fc9d0b, and the units
-changed since then (msv_cmd, msv_dma and the D&C stage) have not
-been run again.
+3,000 ps. The figures are for the RTL of commit 7fc9d0b, except the msv_dma
+and D&C rows, which are for commit c07e00c. msv_cmd has changed since its row
+was measured and was not run again.
 
 | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
 | msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2142.5 | 26.7 |
 | msv_cmd | 126,738 | 16,792 | 0 | 662.8 | 12.6 | 1649.1 | 22.1 |
-| msv_dma | 57,623 | 8,197 | 0 | 1336.0 | 41.6 | 2038.5 | 34.7 |
+| msv_dma | 58,449 | 8,252 | 0 | 1217.9 | 39.6 | 1990.2 | 32.8 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 |
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
 | msv_gram_lane (one of 64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 |
@@ -166,6 +166,8 @@ been run again.
 | msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
 | msv_back_lane (one of 32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 |
 | msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 |
+| msv_dcsec_lane (one of 32 per engine) | 25,698 | 2,645 | 0 | 808.8 | 12.6 | 1628.5 | 22.1 |
+| msv_dc_lane_ops (one of 32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 |
 
 msv_hh_store was synthesized with the speed ABC script (`make synth
 UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
