@@ -111,14 +111,17 @@ the unit was synthesized:
 | msv_back (msv_back_store) | 32 lane banks of 32 × 64 | 64 × `fakeregfile_32x46` |
 | msv_chbuf | 8 granules × 4 parts of 32 × 256 | 32 × `fakeram7_64x256` |
 | msv_xbuf (U export) | 2 banks × 4 lanes of 1,024 × 64 | 64 × `fakeregfile_128x64` |
-| msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 64 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` (from the wrapper rules, not synthesized) |
+| msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 48 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` |
 | msv_dc_engine (msv_dc_outbank) | 66 × 1,024 | 16 × `fakeregfile_128x64` (from the wrapper rules, not synthesized) |
-| msv_dc_engine (msv_dcvec lane RAMs) | per lane: Q of 64 × 32, two U copies of 32 × 32 | 32 × `fakeregfile_64x64`, 64 × `fakeregfile_32x46` per engine (from the wrapper rules, not synthesized) |
+| msv_dc_engine (msv_dcvec lane RAMs) | per lane: Q of 64 × 32, two U copies of 32 × 32 | 32 × `fakeregfile_64x64`, 64 × `fakeregfile_32x46` per engine (1 and 2 in each synthesized msv_dcvec_lane) |
 
 The msv_dcvec lane RAMs are below the wrapper's flop limit, so they pass
 `FLOP_MAX_BITS(0)` as the lane banks of msv_hh_store and msv_back_store do,
 because together they hold 131 kbit per engine. The four group buffers of
-msv_ubuild (2,048 bits each) are still flops.
+msv_ubuild (2,048 bits each) are still flops. The wrapper rules give the V
+RAMs of msv_ubuild two `fakeregfile_128x64` tiles each (64 in all), but lanes
+0 to 15 never address the third slot, so synthesis removes their second tile
+and 48 remain.
 
 ## FP32 operators
 
