@@ -170,6 +170,7 @@ was measured and was not run again.
 | msv_back_lane (one of 32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 |
 | msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 |
 | msv_dcsec_lane (one of 32 per engine) | 25,698 | 2,645 | 0 | 808.8 | 12.6 | 1628.5 | 22.1 |
+| msv_dcvec_lane (one of 32 per engine) | 74,425 | 7,801 | 3 | 915.5 | 40.8 | 1681.4 | 16.3 |
 | msv_dc_lane_ops (one of 32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 |
 
 msv_hh_store was synthesized with the speed ABC script (`make synth
