@@ -215,8 +215,8 @@ since the commit they were measured on.
 |---|---|---|---|---|---|---|---|---|
 | msv_hh | 32 × msv_hh_lane, msv_hh_store, msv_hh_scalar, 62 × msv_fp_add | 27,477 | 3,310 | 304,692 | 1921.2 | 12.6 | 2221.6 | 22.1 |
 | msv_gram | 64 × msv_gram_lane, 2 × msv_fp_i2f | 63,819 | 7,941 | 139,385 | 2046.1 | 11.1 | 2382.0 | 20.0 |
-| msv_ubuild | 62 × msv_fp_add, 8 × msv_fp_mul, 32 × msv_fp_cmac, 64 × msv_fp_i2f, 8 × msv_fp_f2i16 | 64,621 | 25,438 | 146,244 | 1735.8 | -20.0 | 2229.6 | -20.0 |
-| msv_back | 32 × msv_back_lane, msv_back_sort, msv_back_store, 62 × msv_fp_add, 67 × msv_fp_mul, msv_fp_recip, msv_fp_sqrt | 33,720 | 3,978 | 297,325 | not run | not run | not run | not run |
+| msv_ubuild | 62 × msv_fp_add, 8 × msv_fp_mul, 32 × msv_fp_cmac, 64 × msv_fp_i2f, 8 × msv_fp_f2i16 | 64,447 | 25,438 | 146,244 | 1735.8 | -20.0 | 2229.6 | -20.0 |
+| msv_back | 32 × msv_back_lane, msv_back_sort, msv_back_store, 62 × msv_fp_add, 67 × msv_fp_mul, msv_fp_recip, msv_fp_sqrt | 33,720 | 3,978 | 297,325 | 2004.1 | 11.1 | 2268.4 | 20.0 |
 
 Slack is that of the rest, in ps. The unit areas add the operators at their
 `make synth-ops` areas (speed script), because the operators were not run
