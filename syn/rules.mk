@@ -27,6 +27,9 @@ SYN_KEEP_msv_back = msv_back_lane msv_back_sort msv_back_store $(SYN_FP_OPS)
 SYN_KEEP_msv_gram = msv_gram_lane $(SYN_FP_OPS)
 SYN_KEEP_msv_ubuild = $(SYN_FP_OPS)
 SYN_KEEP_msv_dc_engine = msv_dcsec_lane msv_dcvec_lane msv_dc_lane_ops
+SYN_KEEP_msv_top = msv_hh_lane msv_hh_store msv_hh_scalar msv_gram_lane msv_back_lane \
+                   msv_back_sort msv_back_store msv_dcsec_lane msv_dcvec_lane msv_dc_lane_ops \
+                   $(SYN_FP_OPS)
 KEEP ?= 0
 SYN_KEEP ?= $(if $(filter 1,$(KEEP)),$(SYN_KEEP_$(UNIT)))
 
