@@ -175,8 +175,10 @@ was measured and was not run again.
 
 msv_hh_store was synthesized with the speed ABC script (`make synth
 UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
-rest. Every unit in the table meets 3 ns at both corners. The -20 ps hold
-figures are the input-to-macro paths described above.
+rest. Every unit in the table meets 3 ns at both corners on its own. The D&C
+lanes do not when their operator requests are timed through the lane
+operator set (section D&C engine). The -20 ps hold figures are the
+input-to-macro paths described above.
 
 msv_back_sort is listed on its own because its network has two comparator
 stages per register and was the suspected critical path of msv_back. It meets
@@ -207,9 +209,11 @@ meets 3 ns if the slack of the rest's half plus the worst slack of the block
 is at least 2,400 ps. `sta.tcl` reports the worst path into and out of the
 kept blocks (`kept_to`, `kept_from`) for that check.
 
-Figures for commit d3792cb. The lane, store, scalar chain and operator
-figures come from the tables above, because those modules are unchanged
-since the commit they were measured on.
+The msv_hh and msv_gram figures are for commit d3792cb, and those of
+msv_ubuild and msv_back for commit c07e00c (neither unit changed in
+between). The lane, store, scalar chain and operator figures come from the
+tables above, because those modules are unchanged since the commit they were
+measured on. Rest cells do not count the kept instances.
 
 | Unit | Kept blocks | Rest cells | Rest area | Unit area | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
@@ -224,9 +228,9 @@ again with the area script. The msv_hh and msv_gram runs reached their
 20-minute and 5-minute limits in the extra path reports, after the four
 corner reports, so `slack.py` wrote no results line and the slack figures
 are read from `sta.log`. `sta.tcl` now reports the named paths before the
-slow `kept_from` and `kept_to` reports. The msv_back run was stopped at its
-5-minute limit in the timing step before any report, so only its area is
-known.
+slow `kept_from` and `kept_to` reports. The msv_ubuild run finished every
+report, and so did the msv_back run, which had been stopped before any report
+at a 5-minute limit before.
 
 The rest of msv_hh is the reflector blocks, the selects of the lane outputs
 and the lane tree without its adders, about 1 % of the unit, and its 32
@@ -250,28 +254,118 @@ another is not covered by this bound. The msv_gram run reached its time
 limit in the `kept_to` report, after the `kept_from` one (2,379 ps at the
 slow corner).
 
+The worst path of the msv_ubuild rest runs from the output of a scaling
+multiplier into the shift table of the pack stage (1,736 ps at the slow
+corner), and its worst path into a kept block from a V RAM into a complex
+multiply-add (2,235 ps). Both plus the slowest operator, the complex
+multiply-add at 817 ps, are above 2,400 ps. The worst path of the msv_back
+rest runs from the job size to the pass span register (2,004 ps at the slow
+corner), and with its slowest kept block, the square root at 992 ps, it is
+above 2,400 ps. Its worst path into a kept block runs from the column
+register to the store's read address (2,111 ps). Its worst path out of a
+kept block is the sort network's index into the same address
+(`u_sort.out_index` to `u_store.rd_addr`, 2,118 ps), a path from one kept
+block through the rest into another, which the bound does not cover. It has
+282 ps of logic in the rest.
+
+### D&C engine
+
+msv_dc_engine is synthesized with its 32 solver lanes, 32 merge lanes and 32
+lane operator sets kept (`make synth UNIT=msv_dc_engine KEEP=1 ABC_AREA=1`),
+and each of the three lane blocks on its own with `make synth UNIT=<lane>
+SYN_STAGE=synth ABC_AREA=1` (rows in the table of units above). The lanes
+hold no FP operator of their own. Each forms the operator requests of its
+unit combinationally from the engine's control word and the cross-lane
+buses, and msv_dc_lane_ops selects between the two units' requests into its
+six adders, three multipliers, divider and square root. The msv_dc_engine
+row below is one engine, and msv_dc holds two. Figures for commit c07e00c.
+
+| Unit | Kept blocks | Rest cells | Rest area | Unit area | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|
+| msv_dc_engine | 32 × msv_dcsec_lane, 32 × msv_dcvec_lane, 32 × msv_dc_lane_ops | 135,650 | 17,578 | 510,122 | not finished | not finished | not finished | not finished |
+
+The rest is the sequencer, the output bank with its 16 `fakeregfile_128x64`
+macros (4,400 µm²), the row permutation onto the output bank and the
+cross-lane wiring. Counted the same way as msv_hh, one engine has about 4.7
+million cells, of which the 32 merge lanes are half.The timing step of the engine run had
+not reported when it was stopped at the end of the session, after 55 minutes
+of processor time in the pre-placement buffering (`repair_design`) of the cut
+netlist, whose lane pins make it far larger than its own logic. Only its area
+is known.
+
+The 32-way selects of the lanes (a neighbour's pole, weight, live flag,
+root or Q word, picked by the step count within the block) were measured as
+named paths in the lane runs, from the cross-lane input ports to the lane's
+request outputs. Slack in ps.
+
+| Lane | Select inputs | WC setup | BC setup |
+|---|---|---|---|
+| msv_dcsec_lane | `pole` | 1890.1 | 2161.0 |
+| msv_dcsec_lane | `weight`, `weight_z` | 1805.6 | 2125.5 |
+| msv_dcsec_lane | `live` | 1379.2 | 1908.1 |
+| msv_dcvec_lane | `pole` | 2075.6 | 2244.8 |
+| msv_dcvec_lane | `weight_z` | 2049.8 | 2235.5 |
+| msv_dcvec_lane | `root_tau` | 2139.0 | 2277.8 |
+| msv_dcvec_lane | `root_org` | 2077.7 | 2249.9 |
+| msv_dcvec_lane | `zh` | 2124.8 | 2272.9 |
+| msv_dcvec_lane | `q_rd_data` | 2094.3 | 2253.8 |
+
+These requests are not registered before the operator, so the two-halves
+rule above does not settle them. The lane's worst path to its requests has
+809 ps at the slow corner (from the control word) and the operator set's
+worst path from its request inputs has 958 ps, 1,767 ps together, well short
+of 2,400 ps. `make synth-join UNIT=msv_dc_slice` therefore joins the three
+lane netlists as one lane slice of the engine is wired (`msv_dc_slice.v`)
+and times them as one netlist of 143,497 cells and 15,392 µm².
+
+| Slice paths | WC setup | BC setup |
+|---|---|---|
+| worst path, from `ctrl` | -559.3 | 1127.2 |
+| from `pole` | 524.0 | 1656.4 |
+| from `weight`, `weight_z` | 484.8 | 1650.0 |
+| from `live` | -31.9 | 1393.3 |
+| from `q_rd_data` | 764.3 | 1774.7 |
+
+The slice misses 3 ns at the slow corner by 559 ps. The worst path starts at
+bit 2 of the merge level in the control word (a register of msv_dc_seq,
+timed with the 300 ps input budget), decodes it into the block size and
+geometry of the solver lane, compares the step count against it, runs
+through the priority chain of the `add_op[0]` assignments and the pole
+select (1,580 ps in msv_dcsec_lane) and ends in the first stage of the
+solver's adder 0 (1,653 ps in msv_dc_lane_ops). The selects themselves meet
+with about 500 ps to spare, except the live flags. Their worst path runs
+through the merge lane's pair search (978 ps in msv_dcvec_lane, from `live`
+to its request outputs) into the first stage of adder 2, which the two units
+share, and misses by 32 ps. The slice hold figures are +49.3 ps (WC) and
++16.3 ps (BC). The fix needs a register in this path and so a schedule
+change, which has not been made.
+
+
 ### Not synthesized
 
-msv_dc_engine has not been synthesized on this commit at any build. The
-default build was stopped after 21 minutes with Yosys at 5.2 GB and still
-in the coarse passes (FSM extraction), ahead of techmap and ABC, so we do
-not expect it to finish within 40 minutes. The K_MAX 8 build
-(`make synth UNIT=msv_dc_engine BUILD=k8 SYN_STAGE=synth ABC_AREA=1`) was
-stopped after 16 minutes at 1.4 GB in the SAT-based resource sharing pass
-of Yosys. The engine with the shared lane operators has not been run.
-By the RTL each D&C lane has 18 FP operators (10 in msv_dcsec, 8 in
-msv_dcvec), and 11 with the operators shared between the two.
+msv_dc_engine has not been synthesized flattened at any build. The default
+build was stopped after 21 minutes with Yosys at 5.2 GB and still in the
+coarse passes (FSM extraction), and the K_MAX 8 build (`make synth
+UNIT=msv_dc_engine BUILD=k8 SYN_STAGE=synth ABC_AREA=1`) after 16 minutes at
+1.4 GB in the SAT-based resource sharing pass, both on RTL before the lane
+operators were shared. It was not tried again, because the kept-block run
+above measures the same logic.
 
-msv_ubuild has not been synthesized whole or with kept blocks, the timing
-of msv_back with kept blocks has not been run to the end, and the flattened
-design has not been synthesized at any build (`make synth-top`). The flattened run of msv_gram (about 1.2 million cells)
-ended after 98 minutes when ABC was killed (status 9) at a peak of 13.3 GB,
-which is why it is listed with kept blocks above.
+The flattened design has not been synthesized at any build. `make synth-top`
+(K_MAX 8, flattened, area script) was stopped at its 70-minute limit with
+Yosys still in the SAT-based resource sharing pass (`share`), which it had
+entered after about 10 minutes, at a peak of 3.3 GB for the whole job. It
+stopped where the K_MAX 8 engine alone had stopped before, so the resource
+sharing pass of the D&C stage is the likely cause, but that was not
+isolated. `SYN_KEEP_msv_top` in `rules.mk` lists the lanes, stores, scalar
+chain, lane operator sets and FP operators for a run that keeps them (`make
+synth UNIT=msv_top BUILD=k8 KEEP=1 ABC_AREA=1`), which would not be
+flattened. That run has not been made, and its kept blocks have not been
+synthesized at K_MAX 8.
 
-The D&C lanes have one-cycle 32-way selects of their neighbours' registers
-into an operator, seen by reading and still unmeasured, because neither
-the engine nor its lanes have been synthesized at K_MAX 32. They have not
-been changed.
+The flattened run of msv_gram (about 1.2 million cells) ended after 98
+minutes when ABC was killed (status 9) at a peak of 13.3 GB, which is why it
+is listed with kept blocks above.
 
 ## Layout
 
@@ -279,17 +373,24 @@ been changed.
 (placement, clock tree, routing and the finishing step) from `config.mk` and
 `constraint.sdc`, with only `UNIT`, `BUILD` and `CORE_UTILIZATION` set on
 the command line, and sign off with the flow's own reports at both corners.
-The blocks are taken as follows.
+A block is laid out whole when its synthesized netlist has fewer than about
+40,000 cells at the default build or at K_MAX 8, and otherwise unit by unit
+through its submodules. By the cell counts above the blocks are taken as
+follows.
 
 | Block | Cells, default build | How `make pnr` takes it |
 |---|---|---|
 | FP operators | 2,110 (`msv_fp_add`) to about 25,000 (`msv_fp_cmac`, from its area) | whole, default build |
 | msv_regs, msv_reflstore, msv_xbuf | 4,638 to 10,155 | whole, default build |
-| msv_chbuf, msv_hh_store | 74,907 and 82,464 | whole at K_MAX 8, where rows and rotates are a quarter as wide |
-| msv_dma | 57,623 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
+| msv_dcsec_lane | 25,698 | whole, default build |
+| msv_dc_lane_ops | 43,371, the same at every build | whole, default build, just past the limit |
+| msv_chbuf, msv_hh_store, msv_dcvec_lane | 74,907, 82,464 and 74,425 | whole at K_MAX 8, where rows, rotates and cross-lane selects are a quarter as wide |
+| msv_dma | 58,449 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
 | msv_cmd | 126,738 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs, msv_cmd_time |
 | msv_gram | about 1.2 million (64 lanes of 19,351) | unit by unit: msv_gram_lane whole at the default build, and the FP conversion operators |
-| msv_hh, msv_back, msv_ubuild, msv_dc_engine | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, msv_ubuild_tree, msv_ubuild_pack, msv_dc_seq, msv_dc_outbank, and the lanes through their FP operators, because one lane (msv_hh_lane 72,015 cells, msv_back_lane 57,569) is already past 40,000 |
+| msv_ubuild | 64,447 besides its 174 FP operators | unit by unit: msv_ubuild_tree, msv_ubuild_pack and the FP operators |
+| msv_dc_engine | 135,650 besides its 96 lane blocks, about 4.7 million with them | unit by unit: msv_dc_seq, msv_dc_outbank and the three lane blocks above |
+| msv_hh, msv_back | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, and the lanes through their FP operators, because one lane (msv_hh_lane 72,015 cells, msv_back_lane 57,569) is already past 40,000 |
 
 The memory-dominated blocks are placed with `CORE_UTILIZATION=5` or so, or the
 macro placer finds no room. Taken unit by unit, the logic of a parent outside
