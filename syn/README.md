@@ -340,7 +340,6 @@ share, and misses by 32 ps. The slice hold figures are +49.3 ps (WC) and
 +16.3 ps (BC). The fix needs a register in this path and so a schedule
 change, which has not been made.
 
-
 ### Not synthesized
 
 msv_dc_engine has not been synthesized flattened at any build. The default
