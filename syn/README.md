@@ -54,9 +54,11 @@ no gate between it and the macro misses by 20 ps. In msv_reflstore, for
 example, the worst hold path at both corners runs from `back_refl_rd_addr[0]`
 to `raddr_in[0]` of a `fakeregfile_128x64` through no cell at all.
 `make synth-hold UNIT=msv_reflstore SYN_STAGE=synth` finds 2,496 endpoints
-with negative hold slack from input ports on the same netlist (32 macros with 78 address and data pins each, so every macro input
-pin), and the worst hold path from a register has +102.6 ps at the slow corner
-and +49.8 ps at the fast one.
+with negative hold slack from input ports on the same netlist. These are the
+7 read address, 7 write address and 64 write data pins of each of the 32
+macros, which the ports drive directly. The enables pass through the bank
+decode and meet, and the worst hold path from a register has +102.6 ps at the
+slow corner and +49.8 ps at the fast one.
 
 In the assembled design these pins are driven by registers of the
 neighbouring unit. A `DFFHQx4` has about 43 ps from clock to output at the
