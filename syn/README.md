@@ -320,8 +320,8 @@ of 2,400 ps. `make synth-join UNIT=msv_dc_slice` therefore joins the three
 lane netlists as one lane slice of the engine is wired (`msv_dc_slice.v`)
 and times them as one netlist of 143,497 cells and 15,392 µm². The lane
 index is a port of the lane runs and of the slice, with the usual 300 ps
-input delay, while the engine ties it to a constant, so these figures are
-slightly pessimistic.
+input delay, while the engine ties it to a constant that synthesis could fold
+into the lane logic, so these figures may be somewhat pessimistic.
 
 | Slice paths | WC setup | BC setup |
 |---|---|---|
