@@ -387,7 +387,7 @@ follows.
 | FP operators | 2,110 (`msv_fp_add`) to about 25,000 (`msv_fp_cmac`, from its area) | whole, default build |
 | msv_regs, msv_reflstore, msv_xbuf | 4,638 to 10,155 | whole, default build |
 | msv_dcsec_lane | 25,698 | whole, default build |
-| msv_dc_lane_ops | 43,371, the same at every build | whole, default build, just past the limit |
+| msv_dc_lane_ops | 43,371, the same at every build | unit by unit: the FP operators of its msv_dc_ops, because it does not shrink at K_MAX 8 |
 | msv_chbuf, msv_hh_store, msv_dcvec_lane | 74,907, 82,464 and 74,425 | whole at K_MAX 8, where rows, rotates and cross-lane selects are a quarter as wide |
 | msv_dma | 58,449 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
 | msv_cmd | 126,738 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs, msv_cmd_time |
