@@ -289,11 +289,14 @@ row below is one engine, and msv_dc holds two. Figures for commit c07e00c.
 The rest is the sequencer, the output bank with its 16 `fakeregfile_128x64`
 macros (4,400 µm²), the row permutation onto the output bank and the
 cross-lane wiring. Counted the same way as msv_hh, one engine has about 4.7
-million cells, of which the 32 merge lanes are half.The timing step of the engine run had
-not reported when it was stopped at the end of the session, after 55 minutes
-of processor time in the pre-placement buffering (`repair_design`) of the cut
-netlist, whose lane pins make it far larger than its own logic. Only its area
-is known.
+million cells, of which the 32 merge lanes are half. The timing step of the
+engine run was stopped after 83 minutes (99 minutes of processor time, 2.9 GB)
+still in the pre-placement buffering (`repair_design`), before any report.
+The cut netlist has 642,455 port bits, most of them lane pins, and every
+cross-lane output fans out to all 64 lanes, so buffering it takes far longer
+than the size of the rest suggests. Only the area of the engine is known,
+and the rest's own paths (sequencer, output bank, row permutation) have no
+timing figure.
 
 The 32-way selects of the lanes (a neighbour's pole, weight, live flag,
 root or Q word, picked by the step count within the block) were measured as
