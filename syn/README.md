@@ -284,7 +284,7 @@ row below is one engine, and msv_dc holds two. Figures for commit c07e00c.
 
 | Unit | Kept blocks | Rest cells | Rest area | Unit area | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
-| msv_dc_engine | 32 × msv_dcsec_lane, 32 × msv_dcvec_lane, 32 × msv_dc_lane_ops | 135,650 | 17,578 | 510,122 | not finished | not finished | not finished | not finished |
+| msv_dc_engine | 32 × msv_dcsec_lane, 32 × msv_dcvec_lane, 32 × msv_dc_lane_ops | 135,650 | 17,578 | 510,122 | stopped | stopped | stopped | stopped |
 
 The rest is the sequencer, the output bank with its 16 `fakeregfile_128x64`
 macros (4,400 µm²), the row permutation onto the output bank and the
@@ -293,7 +293,7 @@ million cells, of which the 32 merge lanes are half. The timing step of the
 engine run was stopped after 83 minutes (99 minutes of processor time, 2.9 GB)
 still in the pre-placement buffering (`repair_design`), before any report.
 The cut netlist has 642,455 port bits, most of them lane pins, and every
-cross-lane output fans out to all 64 lanes, so buffering it takes far longer
+cross-lane output fans out to 32 or 64 lane instances, so buffering takes far longer
 than the size of the rest suggests. Only the area of the engine is known,
 and the rest's own paths (sequencer, output bank, row permutation) have no
 timing figure.
