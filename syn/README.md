@@ -17,6 +17,8 @@ committed.
 | `make synth-ops` | every FP operator, floorplan level, with the speed ABC script |
 | `make synth-units` | every unit of the default build (`SYN_UNITS`), synthesized netlist, area ABC script |
 | `make synth-top [BUILD=k8]` | the whole design flattened, synthesized netlist, area ABC script |
+| `make synth-join UNIT=<wrapper>` | the netlists of `SYN_JOIN_<wrapper>` joined under `syn/<wrapper>.v`, then `sta.tcl` |
+| `make synth-hold UNIT=<module>` | the worst hold path from a register and the count of failing hold endpoints from input ports, on a netlist of `make synth` |
 
 None of these is part of CI. `SYN_LOCK` puts a command prefix in front of the
 timing step, such as a lock shared with other large jobs. `ABC_AREA=1`
@@ -44,10 +46,28 @@ gain-based `repair_design -pre_placement` (the flow buffers again after global
 placement) before it reports the worst setup and hold path at the slow (WC)
 and fast (BC) corners. It restructures no logic.
 
-Hold slack from input ports to macro pins is -20 ps at both corners before
-clock tree synthesis, because the macros' hold requirement exceeds the 30 ps
-minimum input delay by that much. That is left to the hold repair after clock
-tree synthesis. `slack.py` fails a run on negative setup slack only.
+Every -20.0 ps hold figure in the tables below is an input port wired
+straight to a macro pin. The `fakeram7` and `fakeregfile` Liberty models give
+every input pin a flat 50 ps hold time, the same at both corners and for any
+slew, and the constraints give an input 30 ps of minimum delay, so a port with
+no gate between it and the macro misses by 20 ps. In msv_reflstore, for
+example, the worst hold path at both corners runs from `back_refl_rd_addr[0]`
+to `raddr_in[0]` of a `fakeregfile_128x64` through no cell at all.
+`make synth-hold UNIT=msv_reflstore SYN_STAGE=synth` finds 2,496 endpoints
+with negative hold slack from input ports on the same netlist. These are the
+7 read address, 7 write address and 64 write data pins of each of the 32
+macros, which the ports drive directly. The enables pass through the bank
+decode and meet, and the worst hold path from a register has +102.6 ps at the
+slow corner and +49.8 ps at the fast one.
+
+In the assembled design these pins are driven by registers of the
+neighbouring unit. A `DFFHQx4` has about 43 ps from clock to output at the
+fast corner in these reports (88 ps at the slow one), still short of the
+50 ps when it drives a macro pin directly, so a few ps of hold remain to be
+fixed there too. That is the job of the timing repair after clock tree
+synthesis (`repair_timing` in the flow's CTS step, which repairs setup and
+hold), which adds delay buffers in front of the pins with the real clock
+skew known. `slack.py` therefore fails a run on negative setup slack only.
 
 ## Memories
 
@@ -93,14 +113,17 @@ the unit was synthesized:
 | msv_back (msv_back_store) | 32 lane banks of 32 × 64 | 64 × `fakeregfile_32x46` |
 | msv_chbuf | 8 granules × 4 parts of 32 × 256 | 32 × `fakeram7_64x256` |
 | msv_xbuf (U export) | 2 banks × 4 lanes of 1,024 × 64 | 64 × `fakeregfile_128x64` |
-| msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 64 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` (from the wrapper rules, not synthesized) |
-| msv_dc_engine (msv_dc_outbank) | 66 × 1,024 | 16 × `fakeregfile_128x64` (from the wrapper rules, not synthesized) |
-| msv_dc_engine (msv_dcvec lane RAMs) | per lane: Q of 64 × 32, two U copies of 32 × 32 | 32 × `fakeregfile_64x64`, 64 × `fakeregfile_32x46` per engine (from the wrapper rules, not synthesized) |
+| msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 48 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` |
+| msv_dc_engine (msv_dc_outbank) | 66 × 1,024 | 16 × `fakeregfile_128x64` |
+| msv_dc_engine (msv_dcvec lane RAMs) | per lane: Q of 64 × 32, two U copies of 32 × 32 | 32 × `fakeregfile_64x64`, 64 × `fakeregfile_32x46` per engine (1 and 2 in each synthesized msv_dcvec_lane) |
 
 The msv_dcvec lane RAMs are below the wrapper's flop limit, so they pass
 `FLOP_MAX_BITS(0)` as the lane banks of msv_hh_store and msv_back_store do,
 because together they hold 131 kbit per engine. The four group buffers of
-msv_ubuild (2,048 bits each) are still flops.
+msv_ubuild (2,048 bits each) are still flops. The wrapper rules give the V
+RAMs of msv_ubuild two `fakeregfile_128x64` tiles each (64 in all), but lanes
+0 to 15 never address the third slot, so synthesis removes their second tile
+and 48 remain.
 
 ## FP32 operators
 
@@ -129,15 +152,15 @@ Measured with `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, the
 settings of `make synth-units`, one unit at a time. Slack is in ps,
 area in µm² from the Yosys report including macros. WC is the slow corner and
 BC the fast one. The target is positive setup slack at both corners at
-3,000 ps. The figures are for the RTL of commit 7fc9d0b, and the units
-changed since then (msv_cmd, msv_dma and the D&C stage) have not
-been run again.
+3,000 ps. The figures are for the RTL of commit 7fc9d0b, except the msv_dma
+and D&C rows, which are for commit c07e00c. msv_cmd has changed since its row
+was measured and was not run again.
 
 | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
 | msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2142.5 | 26.7 |
 | msv_cmd | 126,738 | 16,792 | 0 | 662.8 | 12.6 | 1649.1 | 22.1 |
-| msv_dma | 57,623 | 8,197 | 0 | 1336.0 | 41.6 | 2038.5 | 34.7 |
+| msv_dma | 58,449 | 8,252 | 0 | 1217.9 | 39.6 | 1990.2 | 32.8 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 |
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
 | msv_gram_lane (one of 64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 |
@@ -148,11 +171,16 @@ been run again.
 | msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
 | msv_back_lane (one of 32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 |
 | msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 |
+| msv_dcsec_lane (one of 32 per engine) | 25,698 | 2,645 | 0 | 808.8 | 12.6 | 1628.5 | 22.1 |
+| msv_dcvec_lane (one of 32 per engine) | 74,425 | 7,801 | 3 | 915.5 | 40.8 | 1681.4 | 16.3 |
+| msv_dc_lane_ops (one of 32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 |
 
 msv_hh_store was synthesized with the speed ABC script (`make synth
 UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
-rest. Every unit in the table meets 3 ns at both corners. The -20 ps hold
-figures are the input-to-macro paths described above.
+rest. Every unit in the table meets 3 ns at both corners on its own. The D&C
+lanes do not when their operator requests are timed through the lane
+operator set (section D&C engine). The -20 ps hold figures are the
+input-to-macro paths described above.
 
 msv_back_sort is listed on its own because its network has two comparator
 stages per register and was the suspected critical path of msv_back. It meets
@@ -183,15 +211,18 @@ meets 3 ns if the slack of the rest's half plus the worst slack of the block
 is at least 2,400 ps. `sta.tcl` reports the worst path into and out of the
 kept blocks (`kept_to`, `kept_from`) for that check.
 
-Figures for commit d3792cb. The lane, store, scalar chain and operator
-figures come from the tables above, because those modules are unchanged
-since the commit they were measured on.
+The msv_hh and msv_gram figures are for commit d3792cb, and those of
+msv_ubuild and msv_back for commit c07e00c (neither unit changed in
+between). The lane, store, scalar chain and operator figures come from the
+tables above, because those modules are unchanged since the commit they were
+measured on. Rest cells do not count the kept instances.
 
 | Unit | Kept blocks | Rest cells | Rest area | Unit area | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|---|
 | msv_hh | 32 × msv_hh_lane, msv_hh_store, msv_hh_scalar, 62 × msv_fp_add | 27,477 | 3,310 | 304,692 | 1921.2 | 12.6 | 2221.6 | 22.1 |
 | msv_gram | 64 × msv_gram_lane, 2 × msv_fp_i2f | 63,819 | 7,941 | 139,385 | 2046.1 | 11.1 | 2382.0 | 20.0 |
-| msv_back | 32 × msv_back_lane, msv_back_sort, msv_back_store, 62 × msv_fp_add, 67 × msv_fp_mul, msv_fp_recip, msv_fp_sqrt | 33,720 | 3,978 | 297,325 | not run | not run | not run | not run |
+| msv_ubuild | 62 × msv_fp_add, 8 × msv_fp_mul, 32 × msv_fp_cmac, 64 × msv_fp_i2f, 8 × msv_fp_f2i16 | 64,447 | 25,438 | 146,244 | 1735.8 | -20.0 | 2229.6 | -20.0 |
+| msv_back | 32 × msv_back_lane, msv_back_sort, msv_back_store, 62 × msv_fp_add, 67 × msv_fp_mul, msv_fp_recip, msv_fp_sqrt | 33,720 | 3,978 | 297,325 | 2004.1 | 11.1 | 2268.4 | 20.0 |
 
 Slack is that of the rest, in ps. The unit areas add the operators at their
 `make synth-ops` areas (speed script), because the operators were not run
@@ -199,9 +230,9 @@ again with the area script. The msv_hh and msv_gram runs reached their
 20-minute and 5-minute limits in the extra path reports, after the four
 corner reports, so `slack.py` wrote no results line and the slack figures
 are read from `sta.log`. `sta.tcl` now reports the named paths before the
-slow `kept_from` and `kept_to` reports. The msv_back run was stopped at its
-5-minute limit in the timing step before any report, so only its area is
-known.
+slow `kept_from` and `kept_to` reports. The msv_ubuild run finished every
+report, and so did the msv_back run, which had been stopped before any report
+at a 5-minute limit before.
 
 The rest of msv_hh is the reflector blocks, the selects of the lane outputs
 and the lane tree without its adders, about 1 % of the unit, and its 32
@@ -225,28 +256,123 @@ another is not covered by this bound. The msv_gram run reached its time
 limit in the `kept_to` report, after the `kept_from` one (2,379 ps at the
 slow corner).
 
+The worst path of the msv_ubuild rest runs from the output of a scaling
+multiplier into the shift table of the pack stage (1,736 ps at the slow
+corner), and its worst path into a kept block from a V RAM into a complex
+multiply-add (2,235 ps). Both plus the slowest operator, the complex
+multiply-add at 817 ps, are above 2,400 ps. The worst path of the msv_back
+rest runs from the job size to the pass span register (2,004 ps at the slow
+corner), and with its slowest kept block, the square root at 992 ps, it is
+above 2,400 ps. Its worst path into a kept block runs from the column
+register to the store's read address (2,111 ps). Its worst path out of a
+kept block is the sort network's index into the same address
+(`u_sort.out_index` to `u_store.rd_addr`, 2,118 ps), a path from one kept
+block through the rest into another, which the bound does not cover. It has
+282 ps of logic in the rest.
+
+### D&C engine
+
+msv_dc_engine is synthesized with its 32 solver lanes, 32 merge lanes and 32
+lane operator sets kept (`make synth UNIT=msv_dc_engine KEEP=1 ABC_AREA=1`),
+and each of the three lane blocks on its own with `make synth UNIT=<lane>
+SYN_STAGE=synth ABC_AREA=1` (rows in the table of units above). The lanes
+hold no FP operator of their own. Each forms the operator requests of its
+unit combinationally from the engine's control word and the cross-lane
+buses, and msv_dc_lane_ops selects between the two units' requests into its
+six adders, three multipliers, divider and square root. The msv_dc_engine
+row below is one engine, and msv_dc holds two. Figures for commit c07e00c.
+
+| Unit | Kept blocks | Rest cells | Rest area | Unit area | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|
+| msv_dc_engine | 32 × msv_dcsec_lane, 32 × msv_dcvec_lane, 32 × msv_dc_lane_ops | 135,650 | 17,578 | 510,122 | stopped | stopped | stopped | stopped |
+
+The rest is the sequencer, the output bank with its 16 `fakeregfile_128x64`
+macros (4,400 µm²), the row permutation onto the output bank and the
+cross-lane wiring. Counted the same way as msv_hh, one engine has about 4.7
+million cells, of which the 32 merge lanes are half. The timing step of the
+engine run was stopped after 83 minutes (99 minutes of processor time, 2.9 GB)
+still in the pre-placement buffering (`repair_design`), before any report.
+The cut netlist has 642,455 port bits, most of them lane pins, and every
+cross-lane output fans out to 32 or 64 lane instances, so buffering takes far longer
+than the size of the rest suggests. Only the area of the engine is known,
+and the rest's own paths (sequencer, output bank, row permutation) have no
+timing figure.
+
+The 32-way selects of the lanes (a neighbour's pole, weight, live flag,
+root or Q word, picked by the step count within the block) were measured as
+named paths in the lane runs, from the cross-lane input ports to the lane's
+request outputs. Slack in ps.
+
+| Lane | Select inputs | WC setup | BC setup |
+|---|---|---|---|
+| msv_dcsec_lane | `pole` | 1890.1 | 2161.0 |
+| msv_dcsec_lane | `weight`, `weight_z` | 1805.6 | 2125.5 |
+| msv_dcsec_lane | `live` | 1379.2 | 1908.1 |
+| msv_dcvec_lane | `pole` | 2075.6 | 2244.8 |
+| msv_dcvec_lane | `weight_z` | 2049.8 | 2235.5 |
+| msv_dcvec_lane | `root_tau` | 2139.0 | 2277.8 |
+| msv_dcvec_lane | `root_org` | 2077.7 | 2249.9 |
+| msv_dcvec_lane | `zh` | 2124.8 | 2272.9 |
+| msv_dcvec_lane | `q_rd_data` | 2094.3 | 2253.8 |
+
+These requests are not registered before the operator, so the two-halves
+rule above does not settle them. The lane's worst path to its requests has
+809 ps at the slow corner (from the control word) and the operator set's
+worst path from its request inputs has 958 ps, 1,767 ps together, well short
+of 2,400 ps. `make synth-join UNIT=msv_dc_slice` therefore joins the three
+lane netlists as one lane slice of the engine is wired (`msv_dc_slice.v`)
+and times them as one netlist of 143,497 cells and 15,392 µm². The lane
+index is a port of the lane runs and of the slice, with the usual 300 ps
+input delay, while the engine ties it to a constant that synthesis could fold
+into the lane logic, so these figures may be somewhat pessimistic.
+
+| Slice paths | WC setup | BC setup |
+|---|---|---|
+| worst path, from `ctrl` | -559.3 | 1127.2 |
+| from `pole` | 524.0 | 1656.4 |
+| from `weight`, `weight_z` | 484.8 | 1650.0 |
+| from `live` | -31.9 | 1393.3 |
+| from `q_rd_data` | 764.3 | 1774.7 |
+
+The slice misses 3 ns at the slow corner by 559 ps. The worst path starts at
+bit 2 of the merge level in the control word (a register of msv_dc_seq,
+timed with the 300 ps input budget), decodes it into the block size and
+geometry of the solver lane, compares the step count against it, runs
+through the priority chain of the `add_op[0]` assignments and the pole
+select (1,580 ps in msv_dcsec_lane) and ends in the first stage of the
+solver's adder 0 (1,653 ps in msv_dc_lane_ops). The selects themselves meet
+with about 500 ps to spare, except the live flags. Their worst path runs
+through the merge lane's pair search (978 ps in msv_dcvec_lane, from `live`
+to its request outputs) into the first stage of adder 2, which the two units
+share, and misses by 32 ps. The slice hold figures are +49.3 ps (WC) and
++16.3 ps (BC). The fix needs a register in this path and so a schedule
+change, which has not been made.
+
 ### Not synthesized
 
-msv_dc_engine has not been synthesized on this commit at any build. The
-default build was stopped after 21 minutes with Yosys at 5.2 GB and still
-in the coarse passes (FSM extraction), ahead of techmap and ABC, so we do
-not expect it to finish within 40 minutes. The K_MAX 8 build
-(`make synth UNIT=msv_dc_engine BUILD=k8 SYN_STAGE=synth ABC_AREA=1`) was
-stopped after 16 minutes at 1.4 GB in the SAT-based resource sharing pass
-of Yosys. The engine with the shared lane operators has not been run.
-By the RTL each D&C lane has 18 FP operators (10 in msv_dcsec, 8 in
-msv_dcvec), and 11 with the operators shared between the two.
+msv_dc_engine has not been synthesized flattened at any build. The default
+build was stopped after 21 minutes with Yosys at 5.2 GB and still in the
+coarse passes (FSM extraction), and the K_MAX 8 build (`make synth
+UNIT=msv_dc_engine BUILD=k8 SYN_STAGE=synth ABC_AREA=1`) after 16 minutes at
+1.4 GB in the SAT-based resource sharing pass, both on RTL before the lane
+operators were shared. It was not tried again, because the kept-block run
+above measures the same logic.
 
-msv_ubuild has not been synthesized whole or with kept blocks, the timing
-of msv_back with kept blocks has not been run to the end, and the flattened
-design has not been synthesized at any build (`make synth-top`). The flattened run of msv_gram (about 1.2 million cells)
-ended after 98 minutes when ABC was killed (status 9) at a peak of 13.3 GB,
-which is why it is listed with kept blocks above.
+The flattened design has not been synthesized at any build. `make synth-top`
+(K_MAX 8, flattened, area script) was stopped at its 70-minute limit with
+Yosys still in the SAT-based resource sharing pass (`share`), which it had
+entered after about 10 minutes, at a peak of 3.3 GB for the whole job. It
+stopped where the K_MAX 8 engine alone had stopped before, so the resource
+sharing pass of the D&C stage is the likely cause, but that was not
+isolated. `SYN_KEEP_msv_top` in `rules.mk` lists the lanes, stores, scalar
+chain, lane operator sets and FP operators for a run that keeps them (`make
+synth UNIT=msv_top BUILD=k8 KEEP=1 ABC_AREA=1`), which would not be
+flattened. That run has not been made, and its kept blocks have not been
+synthesized at K_MAX 8.
 
-The D&C lanes have one-cycle 32-way selects of their neighbours' registers
-into an operator, seen by reading and still unmeasured, because neither
-the engine nor its lanes have been synthesized at K_MAX 32. They have not
-been changed.
+The flattened run of msv_gram (about 1.2 million cells) ended after 98
+minutes when ABC was killed (status 9) at a peak of 13.3 GB, which is why it
+is listed with kept blocks above.
 
 ## Layout
 
@@ -254,17 +380,24 @@ been changed.
 (placement, clock tree, routing and the finishing step) from `config.mk` and
 `constraint.sdc`, with only `UNIT`, `BUILD` and `CORE_UTILIZATION` set on
 the command line, and sign off with the flow's own reports at both corners.
-The blocks are taken as follows.
+A block is laid out whole when its synthesized netlist has fewer than about
+40,000 cells at the default build or at K_MAX 8, and otherwise unit by unit
+through its submodules. By the cell counts above the blocks are taken as
+follows.
 
 | Block | Cells, default build | How `make pnr` takes it |
 |---|---|---|
 | FP operators | 2,110 (`msv_fp_add`) to about 25,000 (`msv_fp_cmac`, from its area) | whole, default build |
 | msv_regs, msv_reflstore, msv_xbuf | 4,638 to 10,155 | whole, default build |
-| msv_chbuf, msv_hh_store | 74,907 and 82,464 | whole at K_MAX 8, where rows and rotates are a quarter as wide |
-| msv_dma | 57,623 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
+| msv_dcsec_lane | 25,698 | whole, default build |
+| msv_dc_lane_ops | 43,371, the same at every build | unit by unit: the FP operators of its msv_dc_ops, because it does not shrink at K_MAX 8 |
+| msv_chbuf, msv_hh_store, msv_dcvec_lane | 74,907, 82,464 and 74,425 | whole at K_MAX 8, where rows, rotates and cross-lane selects are a quarter as wide |
+| msv_dma | 58,449 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
 | msv_cmd | 126,738 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs, msv_cmd_time |
 | msv_gram | about 1.2 million (64 lanes of 19,351) | unit by unit: msv_gram_lane whole at the default build, and the FP conversion operators |
-| msv_hh, msv_back, msv_ubuild, msv_dc_engine | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, msv_ubuild_tree, msv_ubuild_pack, msv_dc_seq, msv_dc_outbank, and the lanes through their FP operators, because one lane (msv_hh_lane 72,015 cells, msv_back_lane 57,569) is already past 40,000 |
+| msv_ubuild | 64,447 besides its 174 FP operators | unit by unit: msv_ubuild_tree, msv_ubuild_pack and the FP operators |
+| msv_dc_engine | 135,650 besides its 96 lane blocks, about 4.7 million with them | unit by unit: msv_dc_seq, msv_dc_outbank and the three lane blocks above |
+| msv_hh, msv_back | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, and the lanes through their FP operators, because one lane (msv_hh_lane 72,015 cells, msv_back_lane 57,569) is already past 40,000 |
 
 The memory-dominated blocks are placed with `CORE_UTILIZATION=5` or so, or the
 macro placer finds no room. Taken unit by unit, the logic of a parent outside
