@@ -882,6 +882,138 @@ task automatic test_reset();
   test_exports(1, 0);
 endtask
 
+localparam int unsigned SHARE_LATENCIES[4] = '{10, 100, 256, 400};
+
+// One export of a stream of the write port share test, with the longest bursts the build
+// allows or with bursts of one beat
+function automatic msv_exp_req_t share_exp(int unsigned stream, bit short_bursts);
+  msv_exp_req_t r;
+  int unsigned  k;
+  int unsigned  m;
+  r = '0;
+  r.slot = SLOT_W'(stream);
+  r.kind = msv_export_e'(stream / 2);
+  r.bank = 1'(stream % 2);
+  r.addr = addr_t'(SHARE_BASE + stream) << 32;
+  r.want_sigma = 1'b1;
+  r.want_v = 1'b1;
+  case (r.kind)
+    EXPORT_GRAM: k = short_bursts ? 1 : K_MAX;
+    EXPORT_SV: k = short_bursts ? 4 : K_MAX;
+    default: k = K_MAX;
+  endcase
+  m = (r.kind == EXPORT_U) ? (short_bursts ? 4 : M_MAX) : k;
+  r.k = K_W'(k);
+  r.m = M_W'(m);
+  r.t = K_W'(k);
+  r.pitch = 32'(32 * ((m + 3) / 4));
+  return r;
+endfunction
+
+// Six export banks and the record slot keep the write port busy while memory answers every
+// write L cycles after its last beat, with AWREADY and WREADY high. Every export burst must end
+// within 112 cycles of becoming next in its export, which is the turn the drain bound counts.
+task automatic test_write_share(int unsigned latency, bit short_bursts, int unsigned run);
+  bit busy[SHARE_REC];
+  bit stop;
+  int unsigned exports;
+  int unsigned answered;
+  int unsigned records;
+  int unsigned bad;
+  longint unsigned start;
+  string what;
+  what = $sformatf("write share L %0d %s bursts", latency, short_bursts ? "short" : "long");
+  clear_written();
+  exp_rsps.delete();
+  rec_rsps.delete();
+  mem_config(100, 100, 2, 8);
+  u_mem.b_lat_min = latency;
+  u_mem.b_lat_max = latency;
+  share_aw_stream.delete();
+  foreach (share_wait_max[s]) share_wait_max[s] = 0;
+  foreach (share_bursts[s]) share_bursts[s] = 0;
+  share_late = 0;
+  share_beat = 0;
+  share_gap = 0;
+  share_gap_max = 0;
+  share_spacing_max = 0;
+  share_seen_first = 0;
+  share_idle = 0;
+  share_busy = 0;
+  share_ready_sum = 0;
+  share_all_ready = 0;
+  share_cycle = 0;
+  share_on = 1;
+  foreach (busy[s]) busy[s] = 0;
+  stop = 0;
+  exports = 0;
+  answered = 0;
+  records = 0;
+  bad = 0;
+  start = cycle;
+
+  // Records and exports, each bank getting its next export once the last one answered
+  fork
+    while (!stop) begin
+      msv_record_t rec;
+      for (int unsigned w = 0; w < 16; w++) rec[32*w+:32] = $urandom;
+      send_rec(0, (addr_t'(SHARE_BASE + SHARE_REC) << 32) + 64 * (records % 64), rec);
+      records++;
+    end
+    begin
+      while (cycle - start < run || busy.or() != 0) begin
+        @(negedge clk);
+        while (exp_rsps.size() != 0) begin
+          msv_exp_rsp_t r;
+          r = exp_rsps.pop_front();
+          busy[r.slot] = 0;
+          answered++;
+          if (r.overrun || r.bus_error || r.slot >= SHARE_REC) bad++;
+        end
+        if (cycle - start < run) begin
+          for (int unsigned s = 0; s < SHARE_REC; s++) begin
+            if (!busy[s]) begin
+              busy[s] = 1;
+              send_exp(share_exp(s, short_bursts));
+              exports++;
+            end
+          end
+        end
+        if (cycle - start > run + 20000) break;
+      end
+      stop = 1;
+    end
+  join
+  wait_count(RSP_REC, records, $sformatf("%s records", what));
+  share_on = 0;
+
+  $display("%s: %0d export and %0d record bursts in %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
+           what, share_bursts.sum() - share_bursts[SHARE_REC], share_bursts[SHARE_REC],
+           share_cycle, share_wait_max[0], share_wait_max[1], share_wait_max[2],
+           share_wait_max[3], share_wait_max[4], share_wait_max[5], share_wait_max[SHARE_REC],
+           share_idle, share_busy, share_gap_max, share_spacing_max,
+           share_ready_sum / share_cycle, (share_ready_sum * 100 / share_cycle) % 100,
+           share_all_ready);
+  check(answered == exports && bad == 0, $sformatf(
+        "%s: %0d of %0d exports answered, %0d with an overrun or bus error",
+        what, answered, exports, bad));
+  check(share_late == 0, $sformatf(
+        "%s: %0d export bursts waited more than %0d cycles", what, share_late, SHARE_WAIT_MAX));
+  clear_written();
+  mem_config(100, 100, 2, 8);
+endtask
+
+task automatic test_write_shares();
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    fill_xbuf(kind, 1'b0, xbuf_words(msv_export_e'(kind)));
+    fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
+  end
+  foreach (SHARE_LATENCIES[i]) begin
+    test_write_share(SHARE_LATENCIES[i], 1'b0, 3000);
+    test_write_share(SHARE_LATENCIES[i], 1'b1, 3000);
+  end
+endtask
+
 initial begin
   int unsigned seed;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -924,8 +1056,10 @@ initial begin
   test_bus_error_rings();
   test_abort_unissued();
   test_reset();
+  test_write_shares();
   check(u_mem.errors == 0, $sformatf("memory model saw %0d protocol errors", u_mem.errors));
   check(chbuf_bad == 0, $sformatf("%0d bad channel buffer writes of %0d", chbuf_bad, chbuf_writes));
+  $display("tb_dma: %0d cycles", cycle);
   $display("%0d passed, %0d failed", passed, failed);
   $finish;
 end

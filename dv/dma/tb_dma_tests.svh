@@ -1,6 +1,6 @@
 // Checks, drivers, monitors and the test sequence of tb_dma
 
-localparam int unsigned WATCHDOG = 200000;
+localparam int unsigned WATCHDOG = 400000;
 localparam int unsigned ROW_BEATS_MAX = (K_MAX + 7) / 8;
 
 int unsigned passed = 0;
@@ -94,6 +94,90 @@ always @(posedge clk) begin
       xread_bad++;
       $display("FAIL @%0d: export buffer read of kind %0d bank %0d after its abort", cycle,
                xbuf_rd_kind, xbuf_rd_bank);
+    end
+  end
+end
+
+// Write port share. Every export bank writes to its own 4 GB region (stream 0 to 5 is kind
+// times two plus bank) and records to region 6. A burst of an export is next in its export from
+// the export request or from the last beat of the export's previous burst, and its wait runs
+// from there to its own last beat.
+localparam int unsigned SHARE_STREAMS = 7;
+localparam int unsigned SHARE_REC = 6;
+localparam int unsigned SHARE_BASE = 'h10;
+localparam int unsigned SHARE_WAIT_MAX = 112;
+
+bit share_on = 0;
+longint unsigned share_cycle = 0;
+longint unsigned share_next[SHARE_STREAMS];
+int unsigned share_aw_stream[$];
+int unsigned share_wait_max[SHARE_STREAMS];
+int unsigned share_bursts[SHARE_STREAMS];
+int unsigned share_late = 0;
+int unsigned share_beat = 0;
+longint unsigned share_first[$];
+int unsigned share_gap = 0;
+int unsigned share_gap_max = 0;
+int unsigned share_spacing_max = 0;
+longint unsigned share_prev_first = 0;
+bit share_seen_first = 0;
+int unsigned share_idle = 0;
+int unsigned share_busy = 0;
+longint unsigned share_ready_sum = 0;
+int unsigned share_all_ready = 0;
+
+function automatic int unsigned share_stream(logic [ADDR_W-1:0] a);
+  return int'(a[39:32]) - SHARE_BASE;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && share_on) begin
+    int unsigned ready;
+    bit queued;
+    share_cycle++;
+    if (exp_req_valid && exp_req_ready) share_next[share_stream(exp_req.addr)] = share_cycle;
+    if (rec_req_valid && rec_req_ready) share_next[SHARE_REC] = share_cycle;
+    if (axi_awvalid && axi_awready) share_aw_stream.push_back(share_stream(axi_awaddr));
+
+    // Ready requesters, and W cycles without a beat while a burst is ready or queued
+    ready = $countones(u_dma.u_wsched.req);
+    queued = !u_dma.u_wr.wq_empty || u_dma.u_wr.data_valid_s1 || !u_dma.u_wr.wout_empty;
+    share_ready_sum += longint'(ready);
+    if (ready == SHARE_STREAMS) share_all_ready++;
+    if (axi_wvalid && axi_wready) begin
+      if (share_gap > share_gap_max) share_gap_max = share_gap;
+      share_gap = 0;
+    end
+    if (ready != 0 || queued) begin
+      share_busy++;
+      if (!(axi_wvalid && axi_wready)) begin
+        share_idle++;
+        share_gap++;
+      end
+    end else begin
+      share_gap = 0;
+    end
+
+    if (axi_wvalid && axi_wready) begin
+      if (share_beat == 0) begin
+        if (share_seen_first && share_cycle - share_prev_first > share_spacing_max) begin
+          share_spacing_max = int'(share_cycle - share_prev_first);
+        end
+        share_prev_first = share_cycle;
+        share_seen_first = 1;
+      end
+      share_beat++;
+      if (axi_wlast) begin
+        int unsigned s;
+        int unsigned wait_cycles;
+        s = share_aw_stream.pop_front();
+        wait_cycles = int'(share_cycle - share_next[s]);
+        share_next[s] = share_cycle;
+        share_bursts[s]++;
+        if (wait_cycles > share_wait_max[s]) share_wait_max[s] = wait_cycles;
+        if (s != SHARE_REC && wait_cycles > SHARE_WAIT_MAX) share_late++;
+        share_beat = 0;
+      end
     end
   end
 end
