@@ -58,7 +58,7 @@ module msv_dma_wr
 );
 
   localparam int unsigned AW_DEPTH = 4;
-  localparam int unsigned WQ_DEPTH = 4;
+  localparam int unsigned WQ_DEPTH = 2;
   localparam int unsigned WOUT_DEPTH = 4;
   localparam int unsigned BTRACK_DEPTH = 16;
   localparam int unsigned AW_W = ADDR_W + WLEN_W;
@@ -106,9 +106,15 @@ module msv_dma_wr
   logic            [            AXI_DATA_W-1:0] data_direct_s1;
   logic            [            AXI_DATA_W-1:0] data_s1;
 
+  logic                                         wq_head_ending;
   logic                                         b_fire;
 
-  assign wr_wsched_room = !aw_full && !wq_full && !btrack_full;
+  // Next burst granted only once the burst ahead of it is on its last beat, so W runs without a
+  // gap and a new export never waits behind bursts granted before it was ready. A deeper queue
+  // lets one requester get two bursts ahead of a waiting one, beyond the turn the drain bound
+  // counts.
+  assign wq_head_ending = (wq_count == $bits(wq_count)'(1)) && (beat_idx == wq_head.len);
+  assign wr_wsched_room = !aw_full && !btrack_full && (wq_empty || wq_head_ending);
 
   // Write address queue
   msv_dma_fifo #(
