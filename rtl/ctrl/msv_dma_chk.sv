@@ -74,8 +74,6 @@ module msv_dma_chk
     input logic [1:0] dma_cmd_wr_buserr_resp
 );
 
-  localparam int unsigned WRITES_MAX = 16;
-
   int unsigned reads_open;
   int unsigned writes_open;
   int unsigned w_beats;
@@ -274,7 +272,7 @@ module msv_dma_chk
   else $error("%m: %0d read bursts outstanding", reads_open);
 
   a_writes_max :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= WRITES_MAX)
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= AXI_MAX_WRITES)
   else $error("%m: %0d write bursts outstanding", writes_open);
 
   a_r_expected :

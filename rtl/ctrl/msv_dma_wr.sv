@@ -60,7 +60,8 @@ module msv_dma_wr
   localparam int unsigned AW_DEPTH = 4;
   localparam int unsigned WQ_DEPTH = 2;
   localparam int unsigned WOUT_DEPTH = 4;
-  localparam int unsigned BTRACK_DEPTH = 16;
+  localparam int unsigned BTRACK_DEPTH = AXI_MAX_WRITES;
+  localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
   localparam int unsigned AW_W = ADDR_W + WLEN_W;
   localparam int unsigned WBURST_W = $bits(msv_dma_wburst_t);
   localparam int unsigned BTRACK_W = $bits(msv_dma_btrack_t);
@@ -76,7 +77,7 @@ module msv_dma_wr
   msv_dma_wburst_t                              wq_head;
   logic                                         wq_empty;
   logic                                         wq_full;
-  logic            [    $clog2(WQ_DEPTH+1)-1:0] wq_count;
+  logic            [            WQ_COUNT_W-1:0] wq_count;
   logic            [                WOUT_W-1:0] wout_head;
   logic                                         wout_empty;
   logic                                         wout_full;
@@ -113,7 +114,7 @@ module msv_dma_wr
   // gap and a new export never waits behind bursts granted before it was ready. A deeper queue
   // lets one requester get two bursts ahead of a waiting one, beyond the turn the drain bound
   // counts.
-  assign wq_head_ending = (wq_count == $bits(wq_count)'(1)) && (beat_idx == wq_head.len);
+  assign wq_head_ending = (wq_count == WQ_COUNT_W'(1)) && (beat_idx == wq_head.len);
   assign wr_wsched_room = !aw_full && !btrack_full && (wq_empty || wq_head_ending);
 
   // Write address queue

@@ -66,45 +66,45 @@ module msv_dma_wsched
     logic [BYTES_W-1:0] col_last_bytes;
   } exp_entry_t;
 
-  logic                             entry_valid      [EXP_ENTRIES];
-  logic                             entry_issued     [EXP_ENTRIES];
-  logic                             entry_aborted    [EXP_ENTRIES];
-  logic                             entry_error      [EXP_ENTRIES];
-  logic                             entry_late       [EXP_ENTRIES];
-  logic         [OUTSTANDING_W-1:0] entry_inflight   [EXP_ENTRIES];
-  exp_entry_t                       entry            [EXP_ENTRIES];
+  logic                                entry_valid      [EXP_ENTRIES];
+  logic                                entry_issued     [EXP_ENTRIES];
+  logic                                entry_aborted    [EXP_ENTRIES];
+  logic                                entry_error      [EXP_ENTRIES];
+  logic                                entry_late       [EXP_ENTRIES];
+  logic         [WR_OUTSTANDING_W-1:0] entry_inflight   [EXP_ENTRIES];
+  exp_entry_t                          entry            [EXP_ENTRIES];
 
   // Per-entry next burst
-  logic         [BURST_BEATS_W-1:0] entry_burst_beats[EXP_ENTRIES];
-  logic                             entry_seg_end    [EXP_ENTRIES];
-  logic         [  EXP_ENTRIES-1:0] entry_abort_hit;
-  logic         [  EXP_ENTRIES-1:0] entry_done;
-  logic         [  EXP_ENTRIES-1:0] entry_stopped;
+  logic         [   BURST_BEATS_W-1:0] entry_burst_beats[EXP_ENTRIES];
+  logic                                entry_seg_end    [EXP_ENTRIES];
+  logic         [     EXP_ENTRIES-1:0] entry_abort_hit;
+  logic         [     EXP_ENTRIES-1:0] entry_done;
+  logic         [     EXP_ENTRIES-1:0] entry_stopped;
 
-  logic                             intake_on;
+  logic                                intake_on;
 
   // Allocation
-  logic                             alloc_any;
-  logic         [    EXP_IDX_W-1:0] alloc_idx;
-  logic                             accept;
-  exp_entry_t                       setup;
-  logic                             setup_issued;
+  logic                                alloc_any;
+  logic         [       EXP_IDX_W-1:0] alloc_idx;
+  logic                                accept;
+  exp_entry_t                          setup;
+  logic                                setup_issued;
 
   // Arbitration
-  logic         [   REQUESTERS-1:0] req;
-  logic         [   REQUESTERS-1:0] grant;
-  logic         [    REQ_IDX_W-1:0] grant_idx;
-  logic         [    REQ_IDX_W-1:0] last_grant;
-  logic                             grant_any;
+  logic         [      REQUESTERS-1:0] req;
+  logic         [      REQUESTERS-1:0] grant;
+  logic         [       REQ_IDX_W-1:0] grant_idx;
+  logic         [       REQ_IDX_W-1:0] last_grant;
+  logic                                grant_any;
 
   // Records
-  logic                             rec_valid;
-  logic                             rec_granted;
-  msv_rec_req_t                     rec;
+  logic                                rec_valid;
+  logic                                rec_granted;
+  msv_rec_req_t                        rec;
 
   // Responses
-  logic                             done_any;
-  logic         [    EXP_IDX_W-1:0] done_idx;
+  logic                                done_any;
+  logic         [       EXP_IDX_W-1:0] done_idx;
 
   // Intake closed in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -336,8 +336,8 @@ module msv_dma_wsched
         if (done_here && wr_wsched_done_error) entry_error[e] <= 1'b1;
         if (done_here && (entry_aborted[e] || entry_abort_hit[e])) entry_late[e] <= 1'b1;
         if (grant_here != done_here) begin
-          entry_inflight[e] <= grant_here ? entry_inflight[e] + OUTSTANDING_W'(1)
-                                          : entry_inflight[e] - OUTSTANDING_W'(1);
+          entry_inflight[e] <= grant_here ? entry_inflight[e] + WR_OUTSTANDING_W'(1)
+                                          : entry_inflight[e] - WR_OUTSTANDING_W'(1);
         end
       end
     end
