@@ -147,8 +147,8 @@ Every burst is INCR with ``axsize`` 5 (32 bytes a beat), ``axlock`` 0,
      - AW ID 0
      - Bursts of at most 16 beats
 
-At most 16 read bursts are outstanding. Responses of one ID return in
-order as AXI requires, and the block relies on it. Read data of the two IDs
+At most 16 read bursts and 32 write bursts are outstanding. Responses of
+one ID return in order as AXI requires, and the block relies on it. Read data of the two IDs
 may interleave beat by beat. The block always accepts read data and write
 responses (``axi_rready`` and ``axi_bready`` are high outside reset). Write data of a burst follows its address in
 order, with no interleaving. WSTRB is low for bytes of a beat that lie
@@ -651,10 +651,13 @@ one for the records, and serves the ready ones round-robin, one burst of
 at most 16 beats at a time, so a small export never waits for the whole of
 a large one. The order of the requesters in the round is free. The data
 of a burst follows its address one beat a cycle while ``axi_wready`` is
-high, and at most 16 write bursts are outstanding (address issued and
-response not yet arrived). The drain bound assumes that this limit never
-holds the port up. It can when write responses take more than about 240
-cycles and the bursts in the port are short, as listed in Known issues.
+high. The next burst is granted while the one ahead of it sends its last
+beat, so W has no idle cycle between bursts and a burst never waits for
+two bursts of one other requester. At most 32 write bursts are outstanding
+(address issued and response not yet arrived). The drain bound assumes
+that this limit never holds the port up. It can when write responses are
+slow and the bursts in the port are short, as listed in Known issues
+(``make dma-share`` measures it).
 
 The reservation end F is the cycle in which the next job's producer may
 start on the bank, D cycles after the producer's finish on the internal

@@ -20,7 +20,7 @@ DMA_SEEDS := 1 2 3 4
 # optimization, which makes the mutant rows that rebuild it several times shorter
 DMA_CFLAGS_k8 := -CFLAGS -O0
 
-.PHONY: dma-test dma-lint
+.PHONY: dma-test dma-lint dma-share
 
 $(DMA_BUILD)/%/tb_dma: $(DMA_RTL) $(DMA_RAMS) $(DMA_CHK) $(DMA_TB) $(DMA_TB_INC)
 	@mkdir -p $(DMA_BUILD)/$*
@@ -61,3 +61,16 @@ dma-lint:
 	$(DMA_SLANG) --top msv_xbuf rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv rtl/ctrl/msv_xbuf_chk.sv
 	$(DMA_SLANG) --top msv_xbuf -G WR_WORDS=4 rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv \
 	  rtl/ctrl/msv_xbuf_chk.sv
+
+# Write port share over write response latencies of 10 to 400 cycles on the default build. Each
+# line gives the longest wait of an export burst, and a latency whose run fails is marked late.
+dma-share: $(DMA_BUILD)/default/tb_dma
+	@for short in 0 1; do for lat in $$(seq 10 10 400); do \
+	  if [ $$short = 1 ]; then arg=+share_short; else arg=; fi; \
+	  log=$(DMA_BUILD)/share.$$short.$$lat.log; \
+	  $(DMA_BUILD)/default/tb_dma +share_latency=$$lat $$arg > $$log 2>&1; \
+	  line=$$(grep '^write share' $$log); \
+	  if [ -z "$$line" ]; then echo "L $$lat: no result line"; \
+	  elif grep -q '^[0-9]* passed, 0 failed$$' $$log; then echo "$$line"; \
+	  else echo "late: $$line"; fi; \
+	done; done

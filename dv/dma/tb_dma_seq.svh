@@ -1016,6 +1016,7 @@ endtask
 
 initial begin
   int unsigned seed;
+  int unsigned share_latency;
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   void'($urandom(seed));
   $display("tb_dma: seed %0d, M_MAX %0d, K_MAX %0d", seed, M_MAX, K_MAX);
@@ -1023,6 +1024,18 @@ initial begin
   foreach (xread_forbidden[i, j]) xread_forbidden[i][j] = 0;
   foreach (xwr_valid[i]) xwr_valid[i] = 1'b0;
   reset_dut(5);
+
+  // Only the write port share test at one latency, for make dma-share
+  if ($value$plusargs("share_latency=%d", share_latency)) begin
+    for (int unsigned kind = 0; kind < 3; kind++) begin
+      fill_xbuf(kind, 1'b0, xbuf_words(msv_export_e'(kind)));
+      fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
+    end
+    test_write_share(share_latency, $test$plusargs("share_short"), 6000);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
   check_idle_after_reset("first reset");
   test_desc();
   test_prefetch(6, 0);
