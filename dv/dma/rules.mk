@@ -20,7 +20,7 @@ DMA_SEEDS := 1 2 3 4
 # optimization, which makes the mutant rows that rebuild it several times shorter
 DMA_CFLAGS_k8 := -CFLAGS -O0
 
-.PHONY: dma-test dma-lint dma-share
+.PHONY: dma-test dma-lint dma-share dma-share-slow
 
 $(DMA_BUILD)/%/tb_dma: $(DMA_RTL) $(DMA_RAMS) $(DMA_CHK) $(DMA_TB) $(DMA_TB_INC)
 	@mkdir -p $(DMA_BUILD)/$*
@@ -74,3 +74,21 @@ dma-share: $(DMA_BUILD)/default/tb_dma
 	  elif grep -q '^[0-9]* passed, 0 failed$$' $$log; then echo "$$line"; \
 	  else echo "late: $$line"; fi; \
 	done; done
+
+# The share test with write responses 256 and 400 cycles after the last beat, where 32
+# outstanding write bursts hold up the port (K_MAX 8 build)
+DMA_SLOW_LATENCIES := 256 400
+
+dma-share-slow: $(DMA_BUILD)/k8/tb_dma
+	@rm -f $(DMA_BUILD)/slow.txt
+	@for short in 0 1; do for lat in $(DMA_SLOW_LATENCIES); do \
+	  if [ $$short = 1 ]; then arg=+share_short; else arg=; fi; \
+	  log=$(DMA_BUILD)/slow.$$short.$$lat.log; \
+	  $(DMA_BUILD)/k8/tb_dma +share_latency=$$lat $$arg > $$log 2>&1; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
+	  if [ -z "$$line" ]; then line="0 passed, 1 failed"; fi; \
+	  echo "k8 latency $$lat short $$short: $$line"; echo "$$line" >> $(DMA_BUILD)/slow.txt; \
+	  grep '^FAIL' $$log | head -3; \
+	done; done
+	@awk '{p += $$1; f += $$3} END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}' \
+	  $(DMA_BUILD)/slow.txt

@@ -882,7 +882,9 @@ task automatic test_reset();
   test_exports(1, 0);
 endtask
 
-localparam int unsigned SHARE_LATENCIES[4] = '{10, 100, 256, 400};
+// Latencies of the share test in the main sequence. Slower memory holds the port up on the
+// write tracker (make dma-share-slow).
+localparam int unsigned SHARE_LATENCIES[2] = '{10, 100};
 
 // One export of a stream of the write port share test, with the longest bursts the build
 // allows or with bursts of one beat
