@@ -19,7 +19,7 @@ package msv_dma_pkg;
   localparam int unsigned BYTES_W = $clog2(AXI_BEAT_BYTES + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(AXI_MAX_READS + 1);
 
-  // Write bursts outstanding. Sixteen hold up the port once write responses take about 200
+  // Write bursts outstanding. Sixteen hold up the port once write responses take 120 to 200
   // cycles, below the WRITE_ALLOW reset value, so the tracker takes 32.
   localparam int unsigned AXI_MAX_WRITES = 32;
   localparam int unsigned WR_OUTSTANDING_W = $clog2(AXI_MAX_WRITES + 1);
