@@ -425,6 +425,16 @@ task automatic test_abort();
   send_exp(r);
   send_exp(other);
   wait_cycles(150);
+  // The write port holds only the burst on W and the next one, so the abort waits for a U burst
+  // with beats still to send
+  for (int unsigned n = 0; n < 5000; n++) begin
+    if (!u_dma.u_wr.wq_empty && !u_dma.u_wr.wq_head.record &&
+        (u_dma.u_wr.wq_head.kind == EXPORT_U) &&
+        (32'(u_dma.u_wr.beat_idx) + 2 < 32'(u_dma.u_wr.wq_head.len))) begin
+      break;
+    end
+    @(negedge clk);
+  end
   send_abort(EXPORT_U, 1'b1);
   // New producer data in the aborted bank, which must never reach memory
   fill_xbuf(2, 1'b1, U_WORDS);
