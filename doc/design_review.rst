@@ -472,8 +472,13 @@ showed a fault or two readings.
        ready record, which needs more than 112 cycles a round.
      - medium
      - One requester per export bank, SIGMA and V together, and one for
-       the records. The order in the round is free.
-     - None yet.
+       the records. The order in the round is free. The write queue of
+       msv_dma_wr let grants run four bursts ahead of W, so a burst could
+       wait behind two bursts of one other bank (124 cycles measured); the
+       next burst is now granted on the last beat of the one ahead.
+     - msv_dma unit test, share case (six banks and a record kept busy,
+       write responses after 10 and 100 cycles, every burst within 112
+       cycles, longest 82).
    * - R3-4
      - No limit on outstanding write bursts was given, so the port could
        be read as waiting for each response before the next burst.
@@ -481,10 +486,12 @@ showed a fault or two readings.
        240 cycles, the round of short bursts takes longer than 112 cycles
        (seven 1-beat bursts and a 256-cycle response give about 114).
      - medium
-     - The limit of 16 outstanding write bursts is stated, and the
-       shortfall for slow responses and short bursts is listed as a
-       known issue.
-     - None yet, listed in the known issues.
+     - The limit is stated and raised from 16 to 32 outstanding write
+       bursts. The shortfall that remains for slow responses and short
+       bursts is listed as a known issue.
+     - ``make dma-share`` (sweep of the response latency) and the unit
+       entry ``dma-share-slow``, which fails and is listed in
+       ``dv/known_failures.txt``.
    * - R3-5
      - Which bytes are left unwritten with WSTRB low: only the tail of an
        export's last beat, or the padding after every column.
