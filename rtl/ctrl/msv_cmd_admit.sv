@@ -51,7 +51,8 @@ module msv_cmd_admit
   msv_resv_t tent_q;
   logic [CYCLE_W-1:0] prefetch_time_q;
 
-  logic [RINGS-1:0] selectable;
+  logic [RINGS-1:0][RINGS-1:0] release_ge;
+  logic refill_hold;
   logic sel_valid;
   logic [RING_W-1:0] sel_ring;
   logic sel_valid_q;
@@ -121,36 +122,51 @@ module msv_cmd_admit
 
   // Eligible candidate, past slots first, then the earliest release. Nothing is selected
   // while any ring refills its head, because the new head may have the earliest release.
+  // We compare the releases of every pair of heads in parallel and apply the refill hold at
+  // the flops, because the completion room checks behind the hold and a chain of 64-bit
+  // compares do not fit one cycle together.
   always_comb begin
-    logic [CYCLE_W-1:0] best;
-    selectable = (fetch_admit_refilling == '0) ? '1 : '0;
+    release_ge = '0;
+    for (int r = 0; r < RINGS; r++) begin
+      for (int j = r + 1; j < RINGS; j++) begin
+        release_ge[j][r] =
+            cycle_ge(fetch_admit_head[j].release_time, fetch_admit_head[r].release_time);
+      end
+    end
+  end
+
+  always_comb begin
+    logic earlier;
     sel_valid = 1'b0;
-    sel_ring = '0;
-    best = '0;
+    sel_ring  = '0;
+    earlier   = 1'b0;
     for (int r = RINGS - 1; r >= 0; r--) begin
-      if (selectable[r] && fetch_admit_head[r].valid && fetch_admit_head[r].eligible) begin
-        if (!sel_valid || cycle_ge(best, fetch_admit_head[r].release_time)) begin
-          best = fetch_admit_head[r].release_time;
-          sel_ring = RING_W'(r);
+      if (fetch_admit_head[r].valid && fetch_admit_head[r].eligible) begin
+        earlier = !sel_valid;
+        for (int j = r + 1; j < RINGS; j++) begin
+          if ((sel_ring == RING_W'(j)) && release_ge[j][r]) earlier = 1'b1;
         end
+        if (earlier) sel_ring = RING_W'(r);
         sel_valid = 1'b1;
       end
     end
     for (int r = RINGS - 1; r >= 0; r--) begin
-      if (selectable[r] && fetch_admit_head[r].valid && fetch_admit_head[r].past_slot) begin
+      if (fetch_admit_head[r].valid && fetch_admit_head[r].past_slot) begin
         sel_valid = 1'b1;
         sel_ring  = RING_W'(r);
       end
     end
   end
 
+  assign refill_hold = |fetch_admit_refilling;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sel_valid_q <= 1'b0;
       sel_ring_q  <= '0;
     end else begin
-      sel_valid_q <= sel_valid && (state_q == ADMIT_IDLE);
-      sel_ring_q  <= sel_ring;
+      sel_valid_q <= sel_valid && !refill_hold && (state_q == ADMIT_IDLE);
+      sel_ring_q  <= refill_hold ? '0 : sel_ring;
     end
   end
 

@@ -52,6 +52,13 @@ module msv_cmd_exports
   // A stopped export has no such response and ends at its reservation end instead.
   localparam int unsigned EXP_RSP_DELAY = 3;
 
+  // Candidate ends of a job in one cycle, in the order they are taken
+  localparam int unsigned END_HELD = 0;
+  localparam int unsigned END_RSP = 1;
+  localparam int unsigned END_STOP = 2;
+  localparam int unsigned END_COUNT = END_STOP + KINDS;
+  localparam int unsigned END_W = $clog2(END_COUNT);
+
   logic [TRACKERS-1:0] pend_q;
   logic [TRACKERS-1:0][SLOT_W-1:0] pend_slot_q;
   logic [TRACKERS-1:0] track_q;
@@ -84,6 +91,12 @@ module msv_cmd_exports
   logic [JOB_SLOTS-1:0] end_seen;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] end_cycle;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] end_time;
+  logic rsp_after_now;
+  logic [TRACKERS-1:0] stop_after_now;
+  logic [TRACKERS-1:0] stop_after_rsp;
+  logic [TRACKERS-1:0][TRACKERS-1:0] stop_after_stop;
+  logic [JOB_SLOTS-1:0] rsp_after_held;
+  logic [JOB_SLOTS-1:0][KINDS-1:0] stop_after_held;
 
   function automatic logic [TRACKER_W-1:0] tracker(input msv_export_e kind, input logic bank);
     return TRACKER_W'({kind, bank});
@@ -258,41 +271,78 @@ module msv_cmd_exports
   // the earlier one look later by its timebase value.
   assign rsp_cycle = time_now - CYCLE_W'(EXP_RSP_DELAY);
 
+  // Order of the candidate ends, compared in parallel
   always_comb begin
-    for (int s = 0; s < JOB_SLOTS; s++) begin
-      logic rsp_end;
-      end_seen[s]  = wb_seen_q[s];
-      end_cycle[s] = wb_cycle_q[s];
-      end_time[s]  = wb_time_q[s];
-
-      // Finish of a job without exports
-      if (ub_cmd_done && (ub_cmd_job.slot == SLOT_W'(s)) && (jobs_exports_need[s] == '0)) begin
-        end_seen[s]  = 1'b1;
-        end_cycle[s] = time_now;
-        end_time[s]  = timebase;
-      end
-
-      // Last write response, three cycles back
-      rsp_end = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == SLOT_W'(s))
-          && !dma_cmd_exp_rsp.stopped;
-      if (rsp_end && (!end_seen[s] || cycle_ge(rsp_cycle, end_cycle[s]))) begin
-        end_seen[s]  = 1'b1;
-        end_cycle[s] = rsp_cycle;
-        end_time[s]  = timebase_history_q[EXP_RSP_DELAY-1];
-      end
-
-      // Reservation end of a stopped export
-      for (int k = 0; k < KINDS; k++) begin
-        logic [TRACKER_W-1:0] t;
-        logic stop_end;
-        t = tracker(msv_export_e'(k), jobs_exports_bank[s]);
-        stop_end = track_stop[t] && (track_slot_q[t] == SLOT_W'(s));
-        if (stop_end && (!end_seen[s] || cycle_ge(track_end_q[t], end_cycle[s]))) begin
-          end_seen[s]  = 1'b1;
-          end_cycle[s] = track_end_q[t];
-          end_time[s]  = track_end_time[t];
+    rsp_after_now   = cycle_ge(rsp_cycle, time_now);
+    stop_after_stop = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      stop_after_now[i] = cycle_ge(track_end_q[i], time_now);
+      stop_after_rsp[i] = cycle_ge(track_end_q[i], rsp_cycle);
+      for (int j = 0; j < TRACKERS; j++) begin
+        if ((j < i) && (j % 2 == i % 2)) begin
+          stop_after_stop[i][j] = cycle_ge(track_end_q[i], track_end_q[j]);
         end
       end
+    end
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      rsp_after_held[s] = cycle_ge(rsp_cycle, wb_cycle_q[s]);
+      for (int k = 0; k < KINDS; k++) begin
+        stop_after_held[s][k] =
+            cycle_ge(track_end_q[tracker(msv_export_e'(k), jobs_exports_bank[s])], wb_cycle_q[s]);
+      end
+    end
+  end
+
+  // The ends of one cycle are taken in a fixed order, each when it is not earlier than the one
+  // held so far. We track which end is held and look its order up in the compares above.
+  always_comb begin
+    for (int s = 0; s < JOB_SLOTS; s++) begin
+      logic finish;
+      logic [END_W-1:0] held;
+      logic [END_COUNT-1:0][END_COUNT-1:0] after;
+      logic [END_COUNT-1:0] take;
+      logic [END_COUNT-1:0][CYCLE_W-1:0] cycle;
+      logic [END_COUNT-1:0][CYCLE_W-1:0] time_value;
+
+      // Finish of a job without exports
+      finish = ub_cmd_done && (ub_cmd_job.slot == SLOT_W'(s)) && (jobs_exports_need[s] == '0);
+
+      // Last write response, three cycles back, then the reservation end of a stopped export
+      take = '0;
+      cycle = '0;
+      time_value = '0;
+      after = '0;
+      cycle[END_HELD] = finish ? time_now : wb_cycle_q[s];
+      time_value[END_HELD] = finish ? timebase : wb_time_q[s];
+      take[END_RSP] = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == SLOT_W'(s))
+          && !dma_cmd_exp_rsp.stopped;
+      cycle[END_RSP] = rsp_cycle;
+      time_value[END_RSP] = timebase_history_q[EXP_RSP_DELAY-1];
+      after[END_RSP][END_HELD] = finish ? rsp_after_now : rsp_after_held[s];
+      for (int k = 0; k < KINDS; k++) begin
+        logic [TRACKER_W-1:0] t;
+        t = tracker(msv_export_e'(k), jobs_exports_bank[s]);
+        take[END_STOP+k] = track_stop[t] && (track_slot_q[t] == SLOT_W'(s));
+        cycle[END_STOP+k] = track_end_q[t];
+        time_value[END_STOP+k] = track_end_time[t];
+        after[END_STOP+k][END_HELD] = finish ? stop_after_now[t] : stop_after_held[s][k];
+        after[END_STOP+k][END_RSP] = stop_after_rsp[t];
+        for (int j = 0; j < k; j++) begin
+          after[END_STOP+k][END_STOP+j] =
+              stop_after_stop[t][tracker(msv_export_e'(j), jobs_exports_bank[s])];
+        end
+      end
+
+      end_seen[s] = wb_seen_q[s] || finish;
+      held = END_W'(END_HELD);
+      for (int e = END_RSP; e < END_COUNT; e++) begin
+        if (take[e] && (!end_seen[s] || after[e][held])) begin
+          end_seen[s] = 1'b1;
+          held = END_W'(e);
+        end
+      end
+      end_cycle[s] = cycle[held];
+      end_time[s]  = time_value[held];
     end
   end
 
