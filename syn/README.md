@@ -17,6 +17,8 @@ committed.
 | `make synth-ops` | every FP operator, floorplan level, with the speed ABC script |
 | `make synth-units` | every unit of the default build (`SYN_UNITS`), synthesized netlist, area ABC script |
 | `make synth-top [BUILD=k8]` | the whole design flattened, synthesized netlist, area ABC script |
+| `make synth-join UNIT=<wrapper>` | the netlists of `SYN_JOIN_<wrapper>` joined under `syn/<wrapper>.v`, then `sta.tcl` |
+| `make synth-hold UNIT=<module>` | the worst hold path from a register and the count of failing hold endpoints from input ports, on a netlist of `make synth` |
 
 None of these is part of CI. `SYN_LOCK` puts a command prefix in front of the
 timing step, such as a lock shared with other large jobs. `ABC_AREA=1`
@@ -44,10 +46,26 @@ gain-based `repair_design -pre_placement` (the flow buffers again after global
 placement) before it reports the worst setup and hold path at the slow (WC)
 and fast (BC) corners. It restructures no logic.
 
-Hold slack from input ports to macro pins is -20 ps at both corners before
-clock tree synthesis, because the macros' hold requirement exceeds the 30 ps
-minimum input delay by that much. That is left to the hold repair after clock
-tree synthesis. `slack.py` fails a run on negative setup slack only.
+Every -20.0 ps hold figure in the tables below is an input port wired
+straight to a macro pin. The `fakeram7` and `fakeregfile` Liberty models give
+every input pin a flat 50 ps hold time, the same at both corners and for any
+slew, and the constraints give an input 30 ps of minimum delay, so a port with
+no gate between it and the macro misses by 20 ps. In msv_reflstore, for
+example, the worst hold path at both corners runs from `back_refl_rd_addr[0]`
+to `raddr_in[0]` of a `fakeregfile_128x64` through no cell at all.
+`make synth-hold UNIT=msv_reflstore SYN_STAGE=synth` finds 2,496 endpoints
+with negative hold slack from input ports on the same netlist (32 macros with 78 address and data pins each, so every macro input
+pin), and the worst hold path from a register has +102.6 ps at the slow corner
+and +49.8 ps at the fast one.
+
+In the assembled design these pins are driven by registers of the
+neighbouring unit. A `DFFHQx4` has about 43 ps from clock to output at the
+fast corner in these reports (88 ps at the slow one), still short of the
+50 ps when it drives a macro pin directly, so a few ps of hold remain to be
+fixed there too. That is the job of the timing repair after clock tree
+synthesis (`repair_timing` in the flow's CTS step, which repairs setup and
+hold), which adds delay buffers in front of the pins with the real clock
+skew known. `slack.py` therefore fails a run on negative setup slack only.
 
 ## Memories
 
@@ -93,14 +111,17 @@ the unit was synthesized:
 | msv_back (msv_back_store) | 32 lane banks of 32 × 64 | 64 × `fakeregfile_32x46` |
 | msv_chbuf | 8 granules × 4 parts of 32 × 256 | 32 × `fakeram7_64x256` |
 | msv_xbuf (U export) | 2 banks × 4 lanes of 1,024 × 64 | 64 × `fakeregfile_128x64` |
-| msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 64 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` (from the wrapper rules, not synthesized) |
+| msv_ubuild | 32 lanes of 192 × 64, 4 pack buffers of 64 × 256 | 48 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` |
 | msv_dc_engine (msv_dc_outbank) | 66 × 1,024 | 16 × `fakeregfile_128x64` (from the wrapper rules, not synthesized) |
-| msv_dc_engine (msv_dcvec lane RAMs) | per lane: Q of 64 × 32, two U copies of 32 × 32 | 32 × `fakeregfile_64x64`, 64 × `fakeregfile_32x46` per engine (from the wrapper rules, not synthesized) |
+| msv_dc_engine (msv_dcvec lane RAMs) | per lane: Q of 64 × 32, two U copies of 32 × 32 | 32 × `fakeregfile_64x64`, 64 × `fakeregfile_32x46` per engine (1 and 2 in each synthesized msv_dcvec_lane) |
 
 The msv_dcvec lane RAMs are below the wrapper's flop limit, so they pass
 `FLOP_MAX_BITS(0)` as the lane banks of msv_hh_store and msv_back_store do,
 because together they hold 131 kbit per engine. The four group buffers of
-msv_ubuild (2,048 bits each) are still flops.
+msv_ubuild (2,048 bits each) are still flops. The wrapper rules give the V
+RAMs of msv_ubuild two `fakeregfile_128x64` tiles each (64 in all), but lanes
+0 to 15 never address the third slot, so synthesis removes their second tile
+and 48 remain.
 
 ## FP32 operators
 
@@ -129,15 +150,15 @@ Measured with `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, the
 settings of `make synth-units`, one unit at a time. Slack is in ps,
 area in µm² from the Yosys report including macros. WC is the slow corner and
 BC the fast one. The target is positive setup slack at both corners at
-3,000 ps. The figures are for the RTL of commit 7fc9d0b, and the units
-changed since then (msv_cmd, msv_dma and the D&C stage) have not
-been run again.
+3,000 ps. The figures are for the RTL of commit 7fc9d0b, except the msv_dma
+and D&C rows, which are for commit c07e00c. msv_cmd has changed since its row
+was measured and was not run again.
 
 | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
 | msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2142.5 | 26.7 |
 | msv_cmd | 126,738 | 16,792 | 0 | 662.8 | 12.6 | 1649.1 | 22.1 |
-| msv_dma | 57,623 | 8,197 | 0 | 1336.0 | 41.6 | 2038.5 | 34.7 |
+| msv_dma | 58,449 | 8,252 | 0 | 1217.9 | 39.6 | 1990.2 | 32.8 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 |
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
 | msv_gram_lane (one of 64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 |
@@ -148,6 +169,9 @@ been run again.
 | msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
 | msv_back_lane (one of 32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 |
 | msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 |
+| msv_dcsec_lane (one of 32 per engine) | 25,698 | 2,645 | 0 | 808.8 | 12.6 | 1628.5 | 22.1 |
+| msv_dcvec_lane (one of 32 per engine) | 74,425 | 7,801 | 3 | 915.5 | 40.8 | 1681.4 | 16.3 |
+| msv_dc_lane_ops (one of 32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 |
 
 msv_hh_store was synthesized with the speed ABC script (`make synth
 UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
@@ -191,7 +215,8 @@ since the commit they were measured on.
 |---|---|---|---|---|---|---|---|---|
 | msv_hh | 32 × msv_hh_lane, msv_hh_store, msv_hh_scalar, 62 × msv_fp_add | 27,477 | 3,310 | 304,692 | 1921.2 | 12.6 | 2221.6 | 22.1 |
 | msv_gram | 64 × msv_gram_lane, 2 × msv_fp_i2f | 63,819 | 7,941 | 139,385 | 2046.1 | 11.1 | 2382.0 | 20.0 |
-| msv_back | 32 × msv_back_lane, msv_back_sort, msv_back_store, 62 × msv_fp_add, 67 × msv_fp_mul, msv_fp_recip, msv_fp_sqrt | 33,720 | 3,978 | 297,325 | not run | not run | not run | not run |
+| msv_ubuild | 62 × msv_fp_add, 8 × msv_fp_mul, 32 × msv_fp_cmac, 64 × msv_fp_i2f, 8 × msv_fp_f2i16 | 64,447 | 25,438 | 146,244 | 1735.8 | -20.0 | 2229.6 | -20.0 |
+| msv_back | 32 × msv_back_lane, msv_back_sort, msv_back_store, 62 × msv_fp_add, 67 × msv_fp_mul, msv_fp_recip, msv_fp_sqrt | 33,720 | 3,978 | 297,325 | 2004.1 | 11.1 | 2268.4 | 20.0 |
 
 Slack is that of the rest, in ps. The unit areas add the operators at their
 `make synth-ops` areas (speed script), because the operators were not run
