@@ -39,7 +39,8 @@ SYN_PATHS_msv_dcsec_lane = from:pole* from:weight* from:live*
 SYN_PATHS_msv_dcvec_lane = from:pole* from:weight_z* from:root_tau* from:root_org* from:zh* \
                            from:q_rd_data*
 SYN_PATHS_msv_dc_lane_ops = from:sec_req* from:vec_req*
-SYN_PATHS_msv_dc_slice = from:ctrl* from:pole* from:weight* from:live* from:q_rd_data*
+SYN_PATHS_msv_dc_slice = from:ctrl* from:ahead* from:pole* from:weight* from:live* \
+                         from:q_rd_data*
 SYN_PATHS ?= $(SYN_PATHS_$(UNIT))
 
 # Sources: the packages, then the lists of the build in order, one level of -f expanded

@@ -27,6 +27,7 @@ module msv_dc_engine
 );
 
   dc_ctrl_t                    ctrl;
+  dc_ahead_t                   ahead;
   logic                        seq_done;
   msv_job_t                    job_q;
   logic          [NDEFL_W-1:0] ndefl_q;
@@ -56,6 +57,7 @@ module msv_dc_engine
       .start_k    (start_job.k),
       .start_iters(start_job.iters),
       .ctrl       (ctrl),
+      .ahead      (ahead),
       .done       (seq_done)
   );
 
@@ -82,6 +84,7 @@ module msv_dc_engine
       .ops_req      (vec_req),
       .ops_res      (vec_res),
       .ctrl         (ctrl),
+      .ahead        (ahead),
       .start        (start),
       .t_diag       (t_diag),
       .t_offdiag    (t_offdiag),
@@ -106,6 +109,7 @@ module msv_dc_engine
       .ops_req (sec_req),
       .ops_res (sec_res),
       .ctrl    (ctrl),
+      .ahead   (ahead),
       .pole    (pole),
       .weight_z(weight_z),
       .live    (live),

@@ -33,6 +33,16 @@ package msv_dc_pkg;
     logic               last;
   } dc_ctrl_t;
 
+  // Sequencer state of the next cycle, for lane control that is decoded a cycle early
+  typedef struct packed {
+    dc_phase_e          phase;
+    logic [STEP_W-1:0]  step;
+    logic [STEP_W-1:0]  sub;
+    logic [LEVEL_W-1:0] tree;
+    logic [LEVEL_W-1:0] level;
+    logic [K_W-1:0]     k;
+  } dc_ahead_t;
+
   // One operation request to a lane operator
   typedef struct packed {
     logic      valid;

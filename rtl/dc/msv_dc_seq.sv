@@ -10,13 +10,14 @@ module msv_dc_seq
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   start,
-    input  logic     [    K_W-1:0] start_k,
-    input  logic     [ITERS_W-1:0] start_iters,
-    output dc_ctrl_t               ctrl,
-    output logic                   done
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    start,
+    input  logic      [    K_W-1:0] start_k,
+    input  logic      [ITERS_W-1:0] start_iters,
+    output dc_ctrl_t                ctrl,
+    output dc_ahead_t               ahead,
+    output logic                    done
 );
 
   dc_phase_e               phase_q;
@@ -29,6 +30,16 @@ module msv_dc_seq
   logic      [ITERS_W-1:0] iters_q;
   logic      [ITERS_W-1:0] iter_q;
   logic                    done_q;
+
+  dc_phase_e               phase_d;
+  logic      [ STEP_W-1:0] step_d;
+  logic      [ STEP_W-1:0] sub_d;
+  logic      [LEVEL_W-1:0] tree_d;
+  logic      [LEVEL_W-1:0] level_d;
+  logic      [LEVEL_W-1:0] levels_d;
+  logic      [    K_W-1:0] k_d;
+  logic      [ITERS_W-1:0] iters_d;
+  logic      [ITERS_W-1:0] iter_d;
 
   logic      [ STEP_W-1:0] block;
   logic      [ STEP_W-1:0] sub_len;
@@ -92,6 +103,47 @@ module msv_dc_seq
     endcase
   end
 
+  // Next state
+  always_comb begin
+    phase_d  = phase_q;
+    step_d   = step_q;
+    sub_d    = sub_q;
+    tree_d   = tree_q;
+    level_d  = level_q;
+    levels_d = levels_q;
+    k_d      = k_q;
+    iters_d  = iters_q;
+    iter_d   = iter_q;
+    if (start) begin
+      phase_d  = PH_LOAD;
+      step_d   = '0;
+      sub_d    = '0;
+      tree_d   = '0;
+      level_d  = LEVEL_W'(1);
+      levels_d = job_levels(start_k);
+      k_d      = start_k;
+      iters_d  = start_iters;
+      iter_d   = '0;
+    end else if (phase_q != PH_IDLE) begin
+      if (phase_end) begin
+        phase_d = phase_next;
+        step_d  = '0;
+        sub_d   = '0;
+        tree_d  = (phase_next == PH_UNDO) ? level_q - LEVEL_W'(1) : '0;
+        if (phase_q == PH_ITER) iter_d = (phase_next == PH_ITER) ? iter_q + ITERS_W'(1) : '0;
+        if ((phase_q == PH_MMUL) && (phase_next == PH_SORT)) level_d = level_q + LEVEL_W'(1);
+      end else begin
+        step_d = step_q + STEP_W'(1);
+        if (sub_end) begin
+          sub_d  = '0;
+          tree_d = tree_up ? tree_q + LEVEL_W'(1) : tree_q - LEVEL_W'(1);
+        end else begin
+          sub_d = sub_q + STEP_W'(1);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q  <= PH_IDLE;
@@ -105,36 +157,16 @@ module msv_dc_seq
       iter_q   <= '0;
       done_q   <= 1'b0;
     end else begin
-      done_q <= 1'b0;
-      if (start) begin
-        phase_q  <= PH_LOAD;
-        step_q   <= '0;
-        sub_q    <= '0;
-        tree_q   <= '0;
-        level_q  <= LEVEL_W'(1);
-        levels_q <= job_levels(start_k);
-        k_q      <= start_k;
-        iters_q  <= start_iters;
-        iter_q   <= '0;
-      end else if (phase_q != PH_IDLE) begin
-        if (phase_end) begin
-          phase_q <= phase_next;
-          step_q  <= '0;
-          sub_q   <= '0;
-          tree_q  <= (phase_next == PH_UNDO) ? level_q - LEVEL_W'(1) : '0;
-          if (phase_q == PH_ITER) iter_q <= (phase_next == PH_ITER) ? iter_q + ITERS_W'(1) : '0;
-          if ((phase_q == PH_MMUL) && (phase_next == PH_SORT)) level_q <= level_q + LEVEL_W'(1);
-          if (phase_q == PH_OUT) done_q <= 1'b1;
-        end else begin
-          step_q <= step_q + STEP_W'(1);
-          if (sub_end) begin
-            sub_q  <= '0;
-            tree_q <= tree_up ? tree_q + LEVEL_W'(1) : tree_q - LEVEL_W'(1);
-          end else begin
-            sub_q <= sub_q + STEP_W'(1);
-          end
-        end
-      end
+      phase_q  <= phase_d;
+      step_q   <= step_d;
+      sub_q    <= sub_d;
+      tree_q   <= tree_d;
+      level_q  <= level_d;
+      levels_q <= levels_d;
+      k_q      <= k_d;
+      iters_q  <= iters_d;
+      iter_q   <= iter_d;
+      done_q   <= !start && (phase_q == PH_OUT) && phase_end;
     end
   end
 
@@ -146,6 +178,14 @@ module msv_dc_seq
           level: level_q,
           k: k_q,
           last: phase_end
+      };
+  assign ahead = '{
+          phase: phase_d,
+          step: step_d,
+          sub: sub_d,
+          tree: tree_d,
+          level: level_d,
+          k: k_d
       };
   assign done = done_q;
 

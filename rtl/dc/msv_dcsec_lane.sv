@@ -9,6 +9,7 @@ module msv_dcsec_lane
     input  dc_sec_res_t              ops_res,
     input  logic        [KIDX_W-1:0] lane,
     input  dc_ctrl_t                 ctrl,
+    input  dc_ahead_t                ahead,
     input  msv_fp32_t                pole       [K_MAX],
     input  msv_fp32_t                weight_z   [K_MAX],
     input  logic                     live       [K_MAX],
@@ -22,15 +23,79 @@ module msv_dcsec_lane
   localparam int unsigned ADDERS = SEC_ADDERS;
   localparam int unsigned MULTIPLIERS = SEC_MULTIPLIERS;
 
-  logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.last};
+  // Request decode of one cycle, formed a cycle early from the sequencer's next state
+  typedef struct packed {
+    logic              defl_first;
+    logic              defl_second;
+    logic              defl_sum;
+    logic              defl_sum_start;
+    logic              defl_sum_in;
+    logic              defl_fold;
+    logic              defl_slack;
+    logic              origin_first;
+    logic              origin_second;
+    logic              origin_pick;
+    logic              origin_half;
+    logic              eval_on;
+    logic              eval_origin;
+    logic              eval_diff;
+    logic              eval_shift;
+    logic              eval_recip;
+    logic              eval_weight;
+    logic              eval_psi;
+    logic              eval_psi_start;
+    logic              eval_psi_low;
+    logic              eval_dpsi;
+    logic              eval_dpsi_start;
+    logic              eval_dpsi_low;
+    logic              eval_even;
+    logic              eval_odd;
+    logic              eval_one;
+    logic              iter_sum;
+    logic              iter_prod;
+    logic              iter_four;
+    logic              iter_deltas;
+    logic              iter_f;
+    logic              iter_quad;
+    logic              iter_c;
+    logic              iter_bc;
+    logic              iter_two;
+    logic              iter_disc;
+    logic              iter_sqrt;
+    logic              iter_root;
+    logic              iter_div;
+    logic              iter_step;
+    logic [KIDX_W-1:0] defl_index;
+    logic [KIDX_W-1:0] eval_index;
+    logic [KIDX_W-1:0] weight_index;
+    logic [KIDX_W-1:0] psi_index;
+    logic [KIDX_W-1:0] dpsi_index;
+  } sec_decode_t;
 
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.level, ctrl.k, ctrl.last, ahead.sub, ahead.tree};
+
+  // Geometry of the next cycle
+  logic [K_W-1:0] next_base;
+  logic [POS_W-1:0] next_offset;
+  logic [K_W-1:0] next_size;
+  logic [K_W-1:0] next_half;
+  logic next_merged;
+  logic next_active;
+  logic [STEP_W-1:0] next_block;
+
+  // Geometry of this cycle, registered
+  logic [STEP_W-1:0] block_q;
+  logic [K_W-1:0] mask_q;
+  logic [K_W-1:0] size_q;
+  logic active_q;
   logic [K_W-1:0] base;
   logic [POS_W-1:0] offset;
   logic [K_W-1:0] size;
-  logic [K_W-1:0] half;
-  logic merged;
   logic active;
+
+  sec_decode_t next_decode;
+  sec_decode_t decode_q;
 
   dc_op_t add_op[ADDERS];
   dc_op_t mul_op[MULTIPLIERS];
@@ -109,27 +174,55 @@ module msv_dcsec_lane
 
   msv_dc_geom u_geom (
       .lane  (lane),
-      .level (ctrl.level),
-      .k     (ctrl.k),
-      .base  (base),
-      .offset(offset),
-      .size  (size),
-      .half  (half),
-      .merged(merged),
-      .active(active)
+      .level (ahead.level),
+      .k     (ahead.k),
+      .base  (next_base),
+      .offset(next_offset),
+      .size  (next_size),
+      .half  (next_half),
+      .merged(next_merged),
+      .active(next_active)
   );
 
-  assign block = STEP_W'(1) << ctrl.level;
+  assign next_block = STEP_W'(1) << ahead.level;
+
+  logic unused_geom;
+  assign unused_geom = ^{next_base, next_offset, next_half, next_merged, base};
+
+  // The reset values are the geometry of level 0 and k 0, which the sequencer holds in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q  <= STEP_W'(1);
+      mask_q   <= '0;
+      size_q   <= '0;
+      active_q <= 1'b0;
+      decode_q <= '0;
+    end else begin
+      block_q  <= next_block;
+      mask_q   <= K_W'(next_block) - K_W'(1);
+      size_q   <= next_size;
+      active_q <= next_active;
+      decode_q <= next_decode;
+    end
+  end
+
+  assign block       = block_q;
+  assign base        = K_W'(lane) & ~mask_q;
+  assign offset      = POS_W'(K_W'(lane) & mask_q);
+  assign size        = size_q;
+  assign active      = active_q;
+
   assign lane_weight = weight_q;
   assign lane_tau    = tau_q;
   assign lane_org    = org_q;
 
-  logic unused_geom;
-  assign unused_geom = ^{base, half, merged};
-
   // Pole j of this lane's block
   function automatic logic [KIDX_W-1:0] bus_index(input logic [KIDX_W-1:0] j);
     return KIDX_W'(base) | j;
+  endfunction
+
+  function automatic logic [KIDX_W-1:0] next_index(input logic [KIDX_W-1:0] j);
+    return KIDX_W'(next_base) | j;
   endfunction
 
   always_comb begin
@@ -161,12 +254,83 @@ module msv_dcsec_lane
     if ((ctrl.phase == PH_ORIGIN) && (ctrl.step >= STEP_W'(4))) begin
       eval_on   = 1'b1;
       eval_step = ctrl.step - STEP_W'(4);
-      eval_org  = pole[lane];
-      eval_tau  = mid_q;
     end else if (ctrl.phase == PH_ITER) begin
       eval_on   = 1'b1;
       eval_step = ctrl.step;
     end
+    if (decode_q.eval_origin) begin
+      eval_org = pole[lane];
+      eval_tau = mid_q;
+    end
+  end
+
+  // Request decode of the next cycle. split_q is written in origin step 0 and
+  // read from evaluation step 14 on, so the compares with it see the final value.
+  always_comb begin
+    logic [STEP_W-1:0] step;
+    logic [STEP_W-1:0] block_next;
+    logic [STEP_W-1:0] eval_next;
+    logic defl;
+    logic origin;
+    logic iter;
+    step = ahead.step;
+    block_next = next_block;
+    defl = ahead.phase == PH_DEFL;
+    origin = ahead.phase == PH_ORIGIN;
+    iter = ahead.phase == PH_ITER;
+    eval_next = origin ? step - STEP_W'(4) : step;
+    next_decode = '0;
+
+    next_decode.defl_first = defl && (step == STEP_W'(0));
+    next_decode.defl_second = defl && (step == STEP_W'(2));
+    next_decode.defl_sum = defl && (step >= STEP_W'(5)) && (step < block_next + STEP_W'(5));
+    next_decode.defl_sum_start = step - STEP_W'(5) < STEP_W'(2);
+    next_decode.defl_sum_in = step - STEP_W'(5) < STEP_W'(next_size);
+    next_decode.defl_fold = defl && (step == block_next + STEP_W'(6));
+    next_decode.defl_slack = defl && (step == block_next + STEP_W'(8));
+    next_decode.defl_index = next_index(KIDX_W'(step - STEP_W'(5)));
+
+    next_decode.origin_first = origin && (step == STEP_W'(0));
+    next_decode.origin_second = origin && (step == STEP_W'(2));
+    next_decode.origin_pick = origin && (step == block_next + STEP_W'(25));
+    next_decode.origin_half = origin && (step == block_next + STEP_W'(27));
+
+    // Evaluation window
+    next_decode.eval_on = (origin && (step >= STEP_W'(4))) || iter;
+    next_decode.eval_origin = origin && (step >= STEP_W'(4));
+    next_decode.eval_diff = eval_next < block_next;
+    next_decode.eval_shift = (eval_next >= STEP_W'(2)) && (eval_next < block_next + STEP_W'(2));
+    next_decode.eval_recip = (eval_next >= STEP_W'(4)) && (eval_next < block_next + STEP_W'(4));
+    next_decode.eval_weight = (eval_next >= STEP_W'(12)) && (eval_next < block_next + STEP_W'(12));
+    next_decode.eval_psi = (eval_next >= STEP_W'(14)) && (eval_next < block_next + STEP_W'(14));
+    next_decode.eval_psi_start = eval_next - STEP_W'(14) < STEP_W'(2);
+    next_decode.eval_psi_low = eval_next - STEP_W'(14) <= STEP_W'(split_q);
+    next_decode.eval_dpsi = (eval_next >= STEP_W'(16)) && (eval_next < block_next + STEP_W'(16));
+    next_decode.eval_dpsi_start = eval_next - STEP_W'(16) < STEP_W'(2);
+    next_decode.eval_dpsi_low = eval_next - STEP_W'(16) <= STEP_W'(split_q);
+    next_decode.eval_even = eval_next == block_next + STEP_W'(15);
+    next_decode.eval_odd = eval_next == block_next + STEP_W'(17);
+    next_decode.eval_one = eval_next == block_next + STEP_W'(19);
+    next_decode.eval_index = next_index(KIDX_W'(eval_next));
+    next_decode.weight_index = next_index(KIDX_W'(eval_next - STEP_W'(12)));
+    next_decode.psi_index = next_index(KIDX_W'(eval_next - STEP_W'(14)));
+    next_decode.dpsi_index = next_index(KIDX_W'(eval_next - STEP_W'(16)));
+
+    // Middle-way step
+    next_decode.iter_sum = iter && (step == block_next + STEP_W'(4));
+    next_decode.iter_prod = iter && (step == block_next + STEP_W'(12));
+    next_decode.iter_four = iter && (step == block_next + STEP_W'(14));
+    next_decode.iter_deltas = iter && (step == block_next + STEP_W'(19));
+    next_decode.iter_f = iter && (step == block_next + STEP_W'(21));
+    next_decode.iter_quad = iter && (step == block_next + STEP_W'(22));
+    next_decode.iter_c = iter && (step == block_next + STEP_W'(23));
+    next_decode.iter_bc = iter && (step == block_next + STEP_W'(25));
+    next_decode.iter_two = iter && (step == block_next + STEP_W'(26));
+    next_decode.iter_disc = iter && (step == block_next + STEP_W'(27));
+    next_decode.iter_sqrt = iter && (step == block_next + STEP_W'(29));
+    next_decode.iter_root = iter && (step == block_next + STEP_W'(37));
+    next_decode.iter_div = iter && (step == block_next + STEP_W'(39));
+    next_decode.iter_step = iter && (step == block_next + STEP_W'(47));
   end
 
   // The step numbers chain the operator latencies (2 for add and multiply, 8
@@ -174,7 +338,6 @@ module msv_dcsec_lane
   // the cycle it appears and nothing waits on a valid.
   // Operator requests
   always_comb begin
-    logic [STEP_W-1:0] j;
     msv_fp32_t term;
     msv_fp32_t lo_next;
     msv_fp32_t hi_next;
@@ -183,145 +346,138 @@ module msv_dcsec_lane
     for (int unit = 0; unit < MULTIPLIERS; unit++) mul_op[unit] = OP_NONE;
     div_op  = OP_NONE;
     sqrt_op = OP_NONE;
-    j       = '0;
     term    = FP32_ZERO;
     lo_next = lo_q;
     hi_next = hi_q;
     f_now   = add_res[2];
 
     // Weight bound of the last root, over every position before the rotations
-    if (ctrl.phase == PH_DEFL) begin
-      if (ctrl.step == STEP_W'(0)) mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
-      if (ctrl.step == STEP_W'(2)) mul_op[0] = op_add(rho[lane], mul_res[0]);
-      if ((ctrl.step >= STEP_W'(5)) && (ctrl.step < block + STEP_W'(5))) begin
-        j = ctrl.step - STEP_W'(5);
-        term = (j < STEP_W'(size)) ? weight[bus_index(KIDX_W'(j))] : FP32_ZERO;
-        add_op[0] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[0], term);
-      end
-      if (ctrl.step == block + STEP_W'(6)) add_op[1] = op_add(psi_even_q, add_res[0]);
-      if (ctrl.step == block + STEP_W'(8)) mul_op[0] = op_add(add_res[1], FP_SLACK);
+    if (decode_q.defl_first) mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
+    if (decode_q.defl_second) mul_op[0] = op_add(rho[lane], mul_res[0]);
+    if (decode_q.defl_sum) begin
+      term = decode_q.defl_sum_in ? weight[decode_q.defl_index] : FP32_ZERO;
+      add_op[0] = op_add(decode_q.defl_sum_start ? FP32_ZERO : add_res[0], term);
     end
+    if (decode_q.defl_fold) add_op[1] = op_add(psi_even_q, add_res[0]);
+    if (decode_q.defl_slack) mul_op[0] = op_add(add_res[1], FP_SLACK);
 
     // Weights and the interval of the root
-    if (ctrl.phase == PH_ORIGIN) begin
-      if (ctrl.step == STEP_W'(0)) begin
-        add_op[0] = op_sub(pole[bus_index(KIDX_W'(next_pos))], pole[lane]);
-        mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
-      end
-      if (ctrl.step == STEP_W'(2)) begin
-        mul_op[0] = op_add(rho[lane], mul_res[0]);
-        mul_op[1] = op_add(interior_q ? add_res[0] : sumw_q, FP_HALF);
-      end
-      if (ctrl.step == block + STEP_W'(25)) begin
-        if (fp32_le(FP32_ZERO, add_res[2])) add_op[0] = op_add(FP32_ZERO, mid_q);
-        else if (interior_q) add_op[0] = op_add(fp32_neg(mid_q), FP32_ZERO);
-        else add_op[0] = op_add(mid_q, gap_q);
-      end
-      if (ctrl.step == block + STEP_W'(27)) mul_op[0] = op_add(add_res[0], FP_HALF);
+    if (decode_q.origin_first) begin
+      add_op[0] = op_sub(pole[bus_index(KIDX_W'(next_pos))], pole[lane]);
+      mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
     end
+    if (decode_q.origin_second) begin
+      mul_op[0] = op_add(rho[lane], mul_res[0]);
+      mul_op[1] = op_add(interior_q ? add_res[0] : sumw_q, FP_HALF);
+    end
+    if (decode_q.origin_pick) begin
+      if (fp32_le(FP32_ZERO, add_res[2])) add_op[0] = op_add(FP32_ZERO, mid_q);
+      else if (interior_q) add_op[0] = op_add(fp32_neg(mid_q), FP32_ZERO);
+      else add_op[0] = op_add(mid_q, gap_q);
+    end
+    if (decode_q.origin_half) mul_op[0] = op_add(add_res[0], FP_HALF);
 
     // Secular function at tau
-    if (eval_on) begin
-      if (eval_step < block) begin
-        add_op[0] = op_sub(pole[bus_index(KIDX_W'(eval_step))], eval_org);
+    if (decode_q.eval_on) begin
+      if (decode_q.eval_diff) begin
+        add_op[0] = op_sub(pole[decode_q.eval_index], eval_org);
       end
-      if ((eval_step >= STEP_W'(2)) && (eval_step < block + STEP_W'(2))) begin
+      if (decode_q.eval_shift) begin
         add_op[1] = op_sub(add_res[0], eval_tau);
       end
-      if ((eval_step >= STEP_W'(4)) && (eval_step < block + STEP_W'(4))) begin
+      if (decode_q.eval_recip) begin
         div_op = op_add(FP32_ONE, add_res[1]);
       end
-      if ((eval_step >= STEP_W'(12)) && (eval_step < block + STEP_W'(12))) begin
-        j = eval_step - STEP_W'(12);
-        mul_op[0] = op_add(weight[bus_index(KIDX_W'(j))], div_res);
+      if (decode_q.eval_weight) begin
+        mul_op[0] = op_add(weight[decode_q.weight_index], div_res);
       end
-      if ((eval_step >= STEP_W'(14)) && (eval_step < block + STEP_W'(14))) begin
-        j = eval_step - STEP_W'(14);
-        term = live[bus_index(KIDX_W'(j))] ? mul_res[0] : FP32_ZERO;
+      if (decode_q.eval_psi) begin
+        term = live[decode_q.psi_index] ? mul_res[0] : FP32_ZERO;
         mul_op[1] = op_add(mul_res[0], recip_d2_q);
-        add_op[2] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[2],
-                           (j <= STEP_W'(split_q)) ? term : FP32_ZERO);
-        add_op[3] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[3],
-                           (j > STEP_W'(split_q)) ? term : FP32_ZERO);
+        add_op[2] = op_add(decode_q.eval_psi_start ? FP32_ZERO : add_res[2],
+                           decode_q.eval_psi_low ? term : FP32_ZERO);
+        add_op[3] = op_add(decode_q.eval_psi_start ? FP32_ZERO : add_res[3],
+                           decode_q.eval_psi_low ? FP32_ZERO : term);
       end
-      if ((eval_step >= STEP_W'(16)) && (eval_step < block + STEP_W'(16))) begin
-        j = eval_step - STEP_W'(16);
-        term = live[bus_index(KIDX_W'(j))] ? mul_res[1] : FP32_ZERO;
-        add_op[4] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[4],
-                           (j <= STEP_W'(split_q)) ? term : FP32_ZERO);
-        add_op[5] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[5],
-                           (j > STEP_W'(split_q)) ? term : FP32_ZERO);
+      if (decode_q.eval_dpsi) begin
+        term = live[decode_q.dpsi_index] ? mul_res[1] : FP32_ZERO;
+        add_op[4] = op_add(
+          decode_q.eval_dpsi_start ? FP32_ZERO : add_res[4],
+          decode_q.eval_dpsi_low ? term : FP32_ZERO
+        );
+        add_op[5] = op_add(
+          decode_q.eval_dpsi_start ? FP32_ZERO : add_res[5],
+          decode_q.eval_dpsi_low ? FP32_ZERO : term
+        );
       end
-      if (eval_step == block + STEP_W'(15)) begin
+      if (decode_q.eval_even) begin
         add_op[2] = op_add(psi_even_q, add_res[2]);
         add_op[3] = op_add(phi_even_q, add_res[3]);
       end
-      if (eval_step == block + STEP_W'(17)) begin
+      if (decode_q.eval_odd) begin
         add_op[2] = op_add(add_res[2], add_res[3]);
         add_op[4] = op_add(dpsi_even_q, add_res[4]);
         add_op[5] = op_add(dphi_even_q, add_res[5]);
       end
-      if (eval_step == block + STEP_W'(19)) begin
+      if (decode_q.eval_one) begin
         add_op[2] = op_add(add_res[2], FP32_ONE);
         add_op[4] = op_add(add_res[4], add_res[5]);
       end
     end
 
     // Middle-way step
-    if (ctrl.phase == PH_ITER) begin
-      if (ctrl.step == block + STEP_W'(4)) add_op[0] = op_add(delta_a_q, delta_b_q);
-      if (ctrl.step == block + STEP_W'(12)) mul_op[0] = op_add(delta_a_q, delta_b_q);
-      if (ctrl.step == block + STEP_W'(14)) mul_op[1] = op_add(FP_FOUR, mul_res[0]);
-      if (ctrl.step == block + STEP_W'(19)) begin
-        mul_op[0] = op_add(delta_a_q, add_res[4]);
-        mul_op[1] = op_add(delta_b_q, add_res[5]);
-      end
-      if (ctrl.step == block + STEP_W'(21)) begin
-        if (!fp32_is_zero(f_now) && fp32_lt(f_now, FP32_ZERO)) lo_next = tau_q;
-        if (!fp32_is_zero(f_now) && !fp32_lt(f_now, FP32_ZERO)) hi_next = tau_q;
-        mul_op[0] = op_add(sum_ab_q, f_now);
-        mul_op[1] = op_add(prod_ab_q, add_res[4]);
-        add_op[0] = op_sub(f_now, mul_res[0]);
-        add_op[1] = op_add(lo_next, hi_next);
-        div_op    = op_add(fp32_neg(f_now), add_res[4]);
-      end
-      if (ctrl.step == block + STEP_W'(22)) begin
-        mul_op[0] = op_add(prod_ab_q, f_q);
-        mul_op[1] = op_add(ab4_q, f_q);
-      end
-      if (ctrl.step == block + STEP_W'(23)) begin
-        add_op[1] = op_sub(mul_res[0], mul_res[1]);
-        add_op[0] = op_sub(add_res[0], bdphi_q);
-        mul_op[1] = op_add(add_res[1], FP_HALF);
-      end
-      if (ctrl.step == block + STEP_W'(25)) begin
-        mul_op[0] = op_add(add_res[1], add_res[1]);
-        mul_op[1] = op_add(add_res[0], four_c_q);
-      end
-      if (ctrl.step == block + STEP_W'(26)) begin
-        mul_op[0] = op_add(FP_TWO, big_c_q);
-        mul_op[1] = op_add(FP_TWO, cq_q);
-      end
-      if (ctrl.step == block + STEP_W'(27)) begin
-        add_op[0] = op_sub(mul_res[0], mul_res[1]);
-        mul_op[0] = op_add(tau_q, FP_SHRINK);
-      end
-      if (ctrl.step == block + STEP_W'(29)) sqrt_op = op_add(fp32_abs(add_res[0]), FP32_ZERO);
-      if (ctrl.step == block + STEP_W'(37)) begin
-        add_op[0] = interior_q ?
-        '{valid: 1'b1, sub: fp32_le(bq_q, FP32_ZERO), a: bq_q, b: sqrt_res}
-        :
-        '{valid: 1'b1, sub: fp32_lt(bq_q, FP32_ZERO), a: bq_q, b: sqrt_res};
-      end
-      if (ctrl.step == block + STEP_W'(39)) begin
-        div_op = num_is_sum_q ? op_add(add_res[0], two_cq_q) : op_add(two_big_c_q, add_res[0]);
-      end
-      if (ctrl.step == block + STEP_W'(47)) begin
-        if (fp32_is_nan(div_res) || fp32_is_zero(div_res) || (div_res[31] == f_q[31])) begin
-          add_op[0] = op_add(tau_q, newton_q);
-        end else begin
-          add_op[0] = op_add(tau_q, div_res);
-        end
+    if (decode_q.iter_sum) add_op[0] = op_add(delta_a_q, delta_b_q);
+    if (decode_q.iter_prod) mul_op[0] = op_add(delta_a_q, delta_b_q);
+    if (decode_q.iter_four) mul_op[1] = op_add(FP_FOUR, mul_res[0]);
+    if (decode_q.iter_deltas) begin
+      mul_op[0] = op_add(delta_a_q, add_res[4]);
+      mul_op[1] = op_add(delta_b_q, add_res[5]);
+    end
+    if (decode_q.iter_f) begin
+      if (!fp32_is_zero(f_now) && fp32_lt(f_now, FP32_ZERO)) lo_next = tau_q;
+      if (!fp32_is_zero(f_now) && !fp32_lt(f_now, FP32_ZERO)) hi_next = tau_q;
+      mul_op[0] = op_add(sum_ab_q, f_now);
+      mul_op[1] = op_add(prod_ab_q, add_res[4]);
+      add_op[0] = op_sub(f_now, mul_res[0]);
+      add_op[1] = op_add(lo_next, hi_next);
+      div_op    = op_add(fp32_neg(f_now), add_res[4]);
+    end
+    if (decode_q.iter_quad) begin
+      mul_op[0] = op_add(prod_ab_q, f_q);
+      mul_op[1] = op_add(ab4_q, f_q);
+    end
+    if (decode_q.iter_c) begin
+      add_op[1] = op_sub(mul_res[0], mul_res[1]);
+      add_op[0] = op_sub(add_res[0], bdphi_q);
+      mul_op[1] = op_add(add_res[1], FP_HALF);
+    end
+    if (decode_q.iter_bc) begin
+      mul_op[0] = op_add(add_res[1], add_res[1]);
+      mul_op[1] = op_add(add_res[0], four_c_q);
+    end
+    if (decode_q.iter_two) begin
+      mul_op[0] = op_add(FP_TWO, big_c_q);
+      mul_op[1] = op_add(FP_TWO, cq_q);
+    end
+    if (decode_q.iter_disc) begin
+      add_op[0] = op_sub(mul_res[0], mul_res[1]);
+      mul_op[0] = op_add(tau_q, FP_SHRINK);
+    end
+    if (decode_q.iter_sqrt) sqrt_op = op_add(fp32_abs(add_res[0]), FP32_ZERO);
+    if (decode_q.iter_root) begin
+      add_op[0] = interior_q ?
+      '{valid: 1'b1, sub: fp32_le(bq_q, FP32_ZERO), a: bq_q, b: sqrt_res}
+      :
+      '{valid: 1'b1, sub: fp32_lt(bq_q, FP32_ZERO), a: bq_q, b: sqrt_res};
+    end
+    if (decode_q.iter_div) begin
+      div_op = num_is_sum_q ? op_add(add_res[0], two_cq_q) : op_add(two_big_c_q, add_res[0]);
+    end
+    if (decode_q.iter_step) begin
+      if (fp32_is_nan(div_res) || fp32_is_zero(div_res) || (div_res[31] == f_q[31])) begin
+        add_op[0] = op_add(tau_q, newton_q);
+      end else begin
+        add_op[0] = op_add(tau_q, div_res);
       end
     end
   end

@@ -14,6 +14,7 @@ module msv_dcvec_lane
     input  dc_vec_res_t              ops_res,
     input  logic        [KIDX_W-1:0] lane,
     input  dc_ctrl_t                 ctrl,
+    input  dc_ahead_t                ahead,
     input  logic                     start,
     input  msv_fp32_t                t_diag,
     input  msv_fp32_t                t_offdiag,
@@ -57,6 +58,21 @@ module msv_dcvec_lane
   logic merged;
   logic active;
   logic [STEP_W-1:0] block;
+
+  // Geometry of the next cycle, registered for this one
+  logic [K_W-1:0] next_base;
+  logic [POS_W-1:0] next_offset;
+  logic [K_W-1:0] next_size;
+  logic [K_W-1:0] next_half;
+  logic next_merged;
+  logic next_active;
+  logic [STEP_W-1:0] next_block;
+  logic [STEP_W-1:0] block_q;
+  logic [K_W-1:0] mask_q;
+  logic [K_W-1:0] size_q;
+  logic [K_W-1:0] half_q;
+  logic merged_q;
+  logic active_q;
 
   dc_op_t add_op[ADDERS];
   dc_op_t mul_op[MULTIPLIERS];
@@ -158,17 +174,47 @@ module msv_dcvec_lane
 
   msv_dc_geom u_geom (
       .lane  (lane),
-      .level (ctrl.level),
-      .k     (ctrl.k),
-      .base  (base),
-      .offset(offset),
-      .size  (size),
-      .half  (half),
-      .merged(merged),
-      .active(active)
+      .level (ahead.level),
+      .k     (ahead.k),
+      .base  (next_base),
+      .offset(next_offset),
+      .size  (next_size),
+      .half  (next_half),
+      .merged(next_merged),
+      .active(next_active)
   );
 
-  assign block         = STEP_W'(1) << ctrl.level;
+  assign next_block = STEP_W'(1) << ahead.level;
+
+  logic unused_ahead;
+  assign unused_ahead = ^{ahead.phase, ahead.step, ahead.sub, ahead.tree, next_base, next_offset};
+
+  // The reset values are the geometry of level 0 and k 0, which the sequencer holds in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_q  <= STEP_W'(1);
+      mask_q   <= '0;
+      size_q   <= '0;
+      half_q   <= '0;
+      merged_q <= 1'b0;
+      active_q <= 1'b0;
+    end else begin
+      block_q  <= next_block;
+      mask_q   <= K_W'(next_block) - K_W'(1);
+      size_q   <= next_size;
+      half_q   <= next_half;
+      merged_q <= next_merged;
+      active_q <= next_active;
+    end
+  end
+
+  assign block         = block_q;
+  assign base          = K_W'(lane) & ~mask_q;
+  assign offset        = POS_W'(K_W'(lane) & mask_q);
+  assign size          = size_q;
+  assign half          = half_q;
+  assign merged        = merged_q;
+  assign active        = active_q;
 
   assign lane_lam      = lam_q;
   assign lane_offdiag  = offdiag_q;
