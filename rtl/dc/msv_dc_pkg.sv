@@ -43,6 +43,97 @@ package msv_dc_pkg;
     logic [K_W-1:0]     k;
   } dc_ahead_t;
 
+  // Request decode of one solver lane cycle, formed a cycle early
+  typedef struct packed {
+    logic              defl_first;
+    logic              defl_second;
+    logic              defl_sum;
+    logic              defl_sum_start;
+    logic              defl_sum_in;
+    logic              defl_fold;
+    logic              defl_slack;
+    logic              origin_first;
+    logic              origin_second;
+    logic              origin_pick;
+    logic              origin_half;
+    logic              eval_on;
+    logic              eval_origin;
+    logic              eval_diff;
+    logic              eval_shift;
+    logic              eval_recip;
+    logic              eval_weight;
+    logic              eval_psi;
+    logic              eval_psi_start;
+    logic              eval_psi_low;
+    logic              eval_dpsi;
+    logic              eval_dpsi_start;
+    logic              eval_dpsi_low;
+    logic              eval_even;
+    logic              eval_odd;
+    logic              eval_one;
+    logic              iter_sum;
+    logic              iter_prod;
+    logic              iter_four;
+    logic              iter_deltas;
+    logic              iter_f;
+    logic              iter_quad;
+    logic              iter_c;
+    logic              iter_bc;
+    logic              iter_two;
+    logic              iter_disc;
+    logic              iter_sqrt;
+    logic              iter_root;
+    logic              iter_div;
+    logic              iter_step;
+    logic [KIDX_W-1:0] defl_index;
+    logic [KIDX_W-1:0] eval_index;
+    logic [KIDX_W-1:0] weight_index;
+    logic [KIDX_W-1:0] psi_index;
+    logic [KIDX_W-1:0] dpsi_index;
+  } dc_sec_decode_t;
+
+  // Request decode of one merge lane cycle, formed a cycle early
+  typedef struct packed {
+    logic              load_diff;
+    logic              load_tear;
+    logic              tol_first;
+    logic              tol_second;
+    logic              defl_pair;
+    logic              defl_square;
+    logic              defl_root;
+    logic              defl_scale;
+    logic              defl_move;
+    logic              origin_first;
+    logic              origin_cs;
+    logic              zhat_diff;
+    logic              zhat_shift;
+    logic              zhat_recip;
+    logic              zhat_self;
+    logic              zhat_prod;
+    logic              zhat_prod_start;
+    logic              zhat_fold;
+    logic              zhat_ratio;
+    logic              zhat_sqrt;
+    logic              vec_sum;
+    logic              vec_diff;
+    logic              vec_shift;
+    logic              vec_quot;
+    logic              vec_square;
+    logic              vec_norm;
+    logic              vec_norm_start;
+    logic              vec_fold;
+    logic              vec_sqrt;
+    logic              vec_inv;
+    logic              vec_scale;
+    logic              undo;
+    logic              mmul;
+    logic [KIDX_W-1:0] step_index;
+    logic [KIDX_W-1:0] shift_index;
+    logic [KIDX_W-1:0] quot_index;
+    logic [KIDX_W-1:0] square_index;
+    logic [KIDX_W-1:0] norm_index;
+  } dc_vec_decode_t;
+
   // One operation request to a lane operator
   typedef struct packed {
     logic      valid;

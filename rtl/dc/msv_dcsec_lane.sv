@@ -23,79 +23,14 @@ module msv_dcsec_lane
   localparam int unsigned ADDERS = SEC_ADDERS;
   localparam int unsigned MULTIPLIERS = SEC_MULTIPLIERS;
 
-  // Request decode of one cycle, formed a cycle early from the sequencer's next state
-  typedef struct packed {
-    logic              defl_first;
-    logic              defl_second;
-    logic              defl_sum;
-    logic              defl_sum_start;
-    logic              defl_sum_in;
-    logic              defl_fold;
-    logic              defl_slack;
-    logic              origin_first;
-    logic              origin_second;
-    logic              origin_pick;
-    logic              origin_half;
-    logic              eval_on;
-    logic              eval_origin;
-    logic              eval_diff;
-    logic              eval_shift;
-    logic              eval_recip;
-    logic              eval_weight;
-    logic              eval_psi;
-    logic              eval_psi_start;
-    logic              eval_psi_low;
-    logic              eval_dpsi;
-    logic              eval_dpsi_start;
-    logic              eval_dpsi_low;
-    logic              eval_even;
-    logic              eval_odd;
-    logic              eval_one;
-    logic              iter_sum;
-    logic              iter_prod;
-    logic              iter_four;
-    logic              iter_deltas;
-    logic              iter_f;
-    logic              iter_quad;
-    logic              iter_c;
-    logic              iter_bc;
-    logic              iter_two;
-    logic              iter_disc;
-    logic              iter_sqrt;
-    logic              iter_root;
-    logic              iter_div;
-    logic              iter_step;
-    logic [KIDX_W-1:0] defl_index;
-    logic [KIDX_W-1:0] eval_index;
-    logic [KIDX_W-1:0] weight_index;
-    logic [KIDX_W-1:0] psi_index;
-    logic [KIDX_W-1:0] dpsi_index;
-  } sec_decode_t;
-
-  logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.level, ctrl.k, ctrl.last, ahead.sub, ahead.tree};
-
-  // Geometry of the next cycle
-  logic [K_W-1:0] next_base;
-  logic [POS_W-1:0] next_offset;
-  logic [K_W-1:0] next_size;
-  logic [K_W-1:0] next_half;
-  logic next_merged;
-  logic next_active;
-  logic [STEP_W-1:0] next_block;
-
-  // Geometry of this cycle, registered
-  logic [STEP_W-1:0] block_q;
-  logic [K_W-1:0] mask_q;
-  logic [K_W-1:0] size_q;
-  logic active_q;
   logic [K_W-1:0] base;
   logic [POS_W-1:0] offset;
   logic [K_W-1:0] size;
   logic active;
+  dc_sec_decode_t decode_q;
 
-  sec_decode_t next_decode;
-  sec_decode_t decode_q;
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.level, ctrl.k, ctrl.last, base};
 
   dc_op_t add_op[ADDERS];
   dc_op_t mul_op[MULTIPLIERS];
@@ -172,45 +107,19 @@ module msv_dcsec_lane
   msv_fp32_t eval_tau;
   logic [STEP_W-1:0] block;
 
-  msv_dc_geom u_geom (
+  msv_dcsec_decode u_decode (
+      .clk   (clk),
+      .rst_n (rst_n),
       .lane  (lane),
-      .level (ahead.level),
-      .k     (ahead.k),
-      .base  (next_base),
-      .offset(next_offset),
-      .size  (next_size),
-      .half  (next_half),
-      .merged(next_merged),
-      .active(next_active)
+      .ahead (ahead),
+      .split (split_q),
+      .block (block),
+      .base  (base),
+      .offset(offset),
+      .size  (size),
+      .active(active),
+      .decode(decode_q)
   );
-
-  assign next_block = STEP_W'(1) << ahead.level;
-
-  logic unused_geom;
-  assign unused_geom = ^{next_base, next_offset, next_half, next_merged, base};
-
-  // The reset values are the geometry of level 0 and k 0, which the sequencer holds in reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      block_q  <= STEP_W'(1);
-      mask_q   <= '0;
-      size_q   <= '0;
-      active_q <= 1'b0;
-      decode_q <= '0;
-    end else begin
-      block_q  <= next_block;
-      mask_q   <= K_W'(next_block) - K_W'(1);
-      size_q   <= next_size;
-      active_q <= next_active;
-      decode_q <= next_decode;
-    end
-  end
-
-  assign block       = block_q;
-  assign base        = K_W'(lane) & ~mask_q;
-  assign offset      = POS_W'(K_W'(lane) & mask_q);
-  assign size        = size_q;
-  assign active      = active_q;
 
   assign lane_weight = weight_q;
   assign lane_tau    = tau_q;
@@ -219,10 +128,6 @@ module msv_dcsec_lane
   // Pole j of this lane's block
   function automatic logic [KIDX_W-1:0] bus_index(input logic [KIDX_W-1:0] j);
     return KIDX_W'(base) | j;
-  endfunction
-
-  function automatic logic [KIDX_W-1:0] next_index(input logic [KIDX_W-1:0] j);
-    return KIDX_W'(next_base) | j;
   endfunction
 
   always_comb begin
@@ -262,75 +167,6 @@ module msv_dcsec_lane
       eval_org = pole[lane];
       eval_tau = mid_q;
     end
-  end
-
-  // Request decode of the next cycle. split_q is written in origin step 0 and
-  // read from evaluation step 14 on, so the compares with it see the final value.
-  always_comb begin
-    logic [STEP_W-1:0] step;
-    logic [STEP_W-1:0] block_next;
-    logic [STEP_W-1:0] eval_next;
-    logic defl;
-    logic origin;
-    logic iter;
-    step = ahead.step;
-    block_next = next_block;
-    defl = ahead.phase == PH_DEFL;
-    origin = ahead.phase == PH_ORIGIN;
-    iter = ahead.phase == PH_ITER;
-    eval_next = origin ? step - STEP_W'(4) : step;
-    next_decode = '0;
-
-    next_decode.defl_first = defl && (step == STEP_W'(0));
-    next_decode.defl_second = defl && (step == STEP_W'(2));
-    next_decode.defl_sum = defl && (step >= STEP_W'(5)) && (step < block_next + STEP_W'(5));
-    next_decode.defl_sum_start = step - STEP_W'(5) < STEP_W'(2);
-    next_decode.defl_sum_in = step - STEP_W'(5) < STEP_W'(next_size);
-    next_decode.defl_fold = defl && (step == block_next + STEP_W'(6));
-    next_decode.defl_slack = defl && (step == block_next + STEP_W'(8));
-    next_decode.defl_index = next_index(KIDX_W'(step - STEP_W'(5)));
-
-    next_decode.origin_first = origin && (step == STEP_W'(0));
-    next_decode.origin_second = origin && (step == STEP_W'(2));
-    next_decode.origin_pick = origin && (step == block_next + STEP_W'(25));
-    next_decode.origin_half = origin && (step == block_next + STEP_W'(27));
-
-    // Evaluation window
-    next_decode.eval_on = (origin && (step >= STEP_W'(4))) || iter;
-    next_decode.eval_origin = origin && (step >= STEP_W'(4));
-    next_decode.eval_diff = eval_next < block_next;
-    next_decode.eval_shift = (eval_next >= STEP_W'(2)) && (eval_next < block_next + STEP_W'(2));
-    next_decode.eval_recip = (eval_next >= STEP_W'(4)) && (eval_next < block_next + STEP_W'(4));
-    next_decode.eval_weight = (eval_next >= STEP_W'(12)) && (eval_next < block_next + STEP_W'(12));
-    next_decode.eval_psi = (eval_next >= STEP_W'(14)) && (eval_next < block_next + STEP_W'(14));
-    next_decode.eval_psi_start = eval_next - STEP_W'(14) < STEP_W'(2);
-    next_decode.eval_psi_low = eval_next - STEP_W'(14) <= STEP_W'(split_q);
-    next_decode.eval_dpsi = (eval_next >= STEP_W'(16)) && (eval_next < block_next + STEP_W'(16));
-    next_decode.eval_dpsi_start = eval_next - STEP_W'(16) < STEP_W'(2);
-    next_decode.eval_dpsi_low = eval_next - STEP_W'(16) <= STEP_W'(split_q);
-    next_decode.eval_even = eval_next == block_next + STEP_W'(15);
-    next_decode.eval_odd = eval_next == block_next + STEP_W'(17);
-    next_decode.eval_one = eval_next == block_next + STEP_W'(19);
-    next_decode.eval_index = next_index(KIDX_W'(eval_next));
-    next_decode.weight_index = next_index(KIDX_W'(eval_next - STEP_W'(12)));
-    next_decode.psi_index = next_index(KIDX_W'(eval_next - STEP_W'(14)));
-    next_decode.dpsi_index = next_index(KIDX_W'(eval_next - STEP_W'(16)));
-
-    // Middle-way step
-    next_decode.iter_sum = iter && (step == block_next + STEP_W'(4));
-    next_decode.iter_prod = iter && (step == block_next + STEP_W'(12));
-    next_decode.iter_four = iter && (step == block_next + STEP_W'(14));
-    next_decode.iter_deltas = iter && (step == block_next + STEP_W'(19));
-    next_decode.iter_f = iter && (step == block_next + STEP_W'(21));
-    next_decode.iter_quad = iter && (step == block_next + STEP_W'(22));
-    next_decode.iter_c = iter && (step == block_next + STEP_W'(23));
-    next_decode.iter_bc = iter && (step == block_next + STEP_W'(25));
-    next_decode.iter_two = iter && (step == block_next + STEP_W'(26));
-    next_decode.iter_disc = iter && (step == block_next + STEP_W'(27));
-    next_decode.iter_sqrt = iter && (step == block_next + STEP_W'(29));
-    next_decode.iter_root = iter && (step == block_next + STEP_W'(37));
-    next_decode.iter_div = iter && (step == block_next + STEP_W'(39));
-    next_decode.iter_step = iter && (step == block_next + STEP_W'(47));
   end
 
   // The step numbers chain the operator latencies (2 for add and multiply, 8

@@ -59,20 +59,7 @@ module msv_dcvec_lane
   logic active;
   logic [STEP_W-1:0] block;
 
-  // Geometry of the next cycle, registered for this one
-  logic [K_W-1:0] next_base;
-  logic [POS_W-1:0] next_offset;
-  logic [K_W-1:0] next_size;
-  logic [K_W-1:0] next_half;
-  logic next_merged;
-  logic next_active;
-  logic [STEP_W-1:0] next_block;
-  logic [STEP_W-1:0] block_q;
-  logic [K_W-1:0] mask_q;
-  logic [K_W-1:0] size_q;
-  logic [K_W-1:0] half_q;
-  logic merged_q;
-  logic active_q;
+  dc_vec_decode_t decode_q;
 
   dc_op_t add_op[ADDERS];
   dc_op_t mul_op[MULTIPLIERS];
@@ -172,49 +159,20 @@ module msv_dcvec_lane
   logic mm_right_col;
   logic mm_right_row;
 
-  msv_dc_geom u_geom (
+  msv_dcvec_decode u_decode (
+      .clk   (clk),
+      .rst_n (rst_n),
       .lane  (lane),
-      .level (ahead.level),
-      .k     (ahead.k),
-      .base  (next_base),
-      .offset(next_offset),
-      .size  (next_size),
-      .half  (next_half),
-      .merged(next_merged),
-      .active(next_active)
+      .ahead (ahead),
+      .block (block),
+      .base  (base),
+      .offset(offset),
+      .size  (size),
+      .half  (half),
+      .merged(merged),
+      .active(active),
+      .decode(decode_q)
   );
-
-  assign next_block = STEP_W'(1) << ahead.level;
-
-  logic unused_ahead;
-  assign unused_ahead = ^{ahead.phase, ahead.step, ahead.sub, ahead.tree, next_base, next_offset};
-
-  // The reset values are the geometry of level 0 and k 0, which the sequencer holds in reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      block_q  <= STEP_W'(1);
-      mask_q   <= '0;
-      size_q   <= '0;
-      half_q   <= '0;
-      merged_q <= 1'b0;
-      active_q <= 1'b0;
-    end else begin
-      block_q  <= next_block;
-      mask_q   <= K_W'(next_block) - K_W'(1);
-      size_q   <= next_size;
-      half_q   <= next_half;
-      merged_q <= next_merged;
-      active_q <= next_active;
-    end
-  end
-
-  assign block         = block_q;
-  assign base          = K_W'(lane) & ~mask_q;
-  assign offset        = POS_W'(K_W'(lane) & mask_q);
-  assign size          = size_q;
-  assign half          = half_q;
-  assign merged        = merged_q;
-  assign active        = active_q;
 
   assign lane_lam      = lam_q;
   assign lane_offdiag  = offdiag_q;
@@ -233,6 +191,7 @@ module msv_dcvec_lane
   function automatic logic [KIDX_W-1:0] bus_index(input logic [KIDX_W-1:0] j);
     return KIDX_W'(base) | j;
   endfunction
+
 
   logic unused_undo;
   assign unused_undo = ^{undo_rot.valid, undo_rot.tree};
@@ -276,168 +235,128 @@ module msv_dcvec_lane
   // the cycle it appears and nothing waits on a valid.
   // Operator requests
   always_comb begin
-    logic [STEP_W-1:0] j;
     msv_fp32_t term;
     for (int unit = 0; unit < ADDERS; unit++) add_op[unit] = OP_NONE;
     for (int unit = 0; unit < MULTIPLIERS; unit++) mul_op[unit] = OP_NONE;
     div_op  = OP_NONE;
     sqrt_op = OP_NONE;
-    j       = '0;
     term    = FP32_ZERO;
 
-    case (ctrl.phase)
-      // Tearing
-      PH_LOAD: begin
-        if (ctrl.step == STEP_W'(ctrl.k)) begin
-          add_op[0] = op_sub(diag_q, (lane == '0) ? FP32_ZERO : offdiag[lane-KIDX_W'(1)]);
-        end
-        if (ctrl.step == STEP_W'(ctrl.k) + STEP_W'(2)) add_op[0] = op_sub(add_res[0], offdiag_q);
-      end
+    // Tearing
+    if (decode_q.load_diff) begin
+      add_op[0] = op_sub(diag_q, (lane == '0) ? FP32_ZERO : offdiag[lane-KIDX_W'(1)]);
+    end
+    if (decode_q.load_tear) add_op[0] = op_sub(add_res[0], offdiag_q);
 
-      // Tolerance
-      PH_TOL: begin
-        if (ctrl.step == STEP_W'(0)) begin
-          mul_op[0] = op_add(rho_own, zmax_q);
-          mul_op[1] = op_add(rho_own, z_q);
-        end
-        if (ctrl.step == STEP_W'(2)) begin
-          mul_op[0] = op_add(FP_TOL_C, fp32_maxabs(dmax_q, mul_res[0]));
-        end
-      end
+    // Tolerance
+    if (decode_q.tol_first) begin
+      mul_op[0] = op_add(rho_own, zmax_q);
+      mul_op[1] = op_add(rho_own, z_q);
+    end
+    if (decode_q.tol_second) begin
+      mul_op[0] = op_add(FP_TOL_C, fp32_maxabs(dmax_q, mul_res[0]));
+    end
 
-      // Close-pole tree
-      PH_DEFL: begin
-        if (ctrl.tree < ctrl.level) begin
-          case (ctrl.sub)
-            STEP_W'(0): begin
-              mul_op[0] = op_add(weight_z[bus_index(KIDX_W'(pair_i))],
-                                 weight_z[bus_index(KIDX_W'(pair_i))]);
-              mul_op[1] = op_add(weight_z[bus_index(KIDX_W'(pair_j))],
-                                 weight_z[bus_index(KIDX_W'(pair_j))]);
-              add_op[0] =
-                  op_sub(pole[bus_index(KIDX_W'(pair_j))], pole[bus_index(KIDX_W'(pair_i))]);
-            end
-            STEP_W'(2): begin
-              add_op[0] = op_add(mul_res[0], mul_res[1]);
-              mul_op[0] = op_add(add_res[0], weight_z[bus_index(KIDX_W'(pair_i_q))]);
-            end
-            STEP_W'(4): begin
-              div_op    = op_add(zi_square_q, add_res[0]);
-              sqrt_op   = op_add(add_res[0], FP32_ZERO);
-              mul_op[0] = op_add(mul_res[0], weight_z[bus_index(KIDX_W'(pair_j_q))]);
-              mul_op[1] = op_add(tol_q, add_res[0]);
-            end
-            STEP_W'(12): mul_op[0] = op_add(gap_q, div_res);
-            STEP_W'(14): begin
-              add_op[0] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[0]);
-              add_op[1] = op_sub(pole[bus_index(KIDX_W'(pair_j_q))], mul_res[0]);
-            end
-            default: ;
-          endcase
-        end
-      end
+    // Close-pole tree
+    if (decode_q.defl_pair) begin
+      mul_op[0] =
+          op_add(weight_z[bus_index(KIDX_W'(pair_i))], weight_z[bus_index(KIDX_W'(pair_i))]);
+      mul_op[1] =
+          op_add(weight_z[bus_index(KIDX_W'(pair_j))], weight_z[bus_index(KIDX_W'(pair_j))]);
+      add_op[0] = op_sub(pole[bus_index(KIDX_W'(pair_j))], pole[bus_index(KIDX_W'(pair_i))]);
+    end
+    if (decode_q.defl_square) begin
+      add_op[0] = op_add(mul_res[0], mul_res[1]);
+      mul_op[0] = op_add(add_res[0], weight_z[bus_index(KIDX_W'(pair_i_q))]);
+    end
+    if (decode_q.defl_root) begin
+      div_op    = op_add(zi_square_q, add_res[0]);
+      sqrt_op   = op_add(add_res[0], FP32_ZERO);
+      mul_op[0] = op_add(mul_res[0], weight_z[bus_index(KIDX_W'(pair_j_q))]);
+      mul_op[1] = op_add(tol_q, add_res[0]);
+    end
+    if (decode_q.defl_scale) mul_op[0] = op_add(gap_q, div_res);
+    if (decode_q.defl_move) begin
+      add_op[0] = op_add(pole[bus_index(KIDX_W'(pair_i_q))], mul_res[0]);
+      add_op[1] = op_sub(pole[bus_index(KIDX_W'(pair_j_q))], mul_res[0]);
+    end
 
-      // Cosine and sine of the recorded rotation
-      PH_ORIGIN: begin
-        if (ctrl.step == STEP_W'(0)) div_op = op_add(FP32_ONE, rot_tau_q);
-        if (ctrl.step == STEP_W'(8)) begin
-          mul_op[0] = op_add(rot_zj_q, div_res);
-          mul_op[1] = op_add(rot_zi_q, div_res);
-        end
-      end
+    // Cosine and sine of the recorded rotation
+    if (decode_q.origin_first) div_op = op_add(FP32_ONE, rot_tau_q);
+    if (decode_q.origin_cs) begin
+      mul_op[0] = op_add(rot_zj_q, div_res);
+      mul_op[1] = op_add(rot_zi_q, div_res);
+    end
 
-      // Rank-one vector from the roots
-      PH_ZHAT: begin
-        if (ctrl.step < block) begin
-          add_op[0] = op_sub(pole_q, root_org[bus_index(KIDX_W'(ctrl.step))]);
-        end
-        if ((ctrl.step >= STEP_W'(2)) && (ctrl.step < block + STEP_W'(2))) begin
-          j = ctrl.step - STEP_W'(2);
-          add_op[1] = op_sub(add_res[0], root_tau[bus_index(KIDX_W'(j))]);
-          add_op[2] = op_sub(pole_q, pole[bus_index(KIDX_W'(j))]);
-        end
-        if ((ctrl.step >= STEP_W'(4)) && (ctrl.step < block + STEP_W'(4))) begin
-          j = ctrl.step - STEP_W'(4);
-          div_op = op_add(add_res[1], (j == STEP_W'(offset)) ? FP32_ONE : add_res[2]);
-        end
-        if ((ctrl.step >= STEP_W'(12)) && (ctrl.step < block + STEP_W'(12))) begin
-          j = ctrl.step - STEP_W'(12);
-          term = live[bus_index(KIDX_W'(j))] ? div_res : FP32_ONE;
-          mul_op[0] = op_add((j < STEP_W'(2)) ? FP32_ONE : mul_res[0], term);
-        end
-        if (ctrl.step == block + STEP_W'(13)) mul_op[0] = op_add(prod_even_q, mul_res[0]);
-        if (ctrl.step == block + STEP_W'(15)) div_op = op_add(fp32_neg(mul_res[0]), rho_own);
-        if (ctrl.step == block + STEP_W'(23)) sqrt_op = op_add(fp32_abs(div_res), FP32_ZERO);
-      end
+    // Rank-one vector from the roots
+    if (decode_q.zhat_diff) add_op[0] = op_sub(pole_q, root_org[decode_q.step_index]);
+    if (decode_q.zhat_shift) begin
+      add_op[1] = op_sub(add_res[0], root_tau[decode_q.shift_index]);
+      add_op[2] = op_sub(pole_q, pole[decode_q.shift_index]);
+    end
+    if (decode_q.zhat_recip) begin
+      div_op = op_add(add_res[1], decode_q.zhat_self ? FP32_ONE : add_res[2]);
+    end
+    if (decode_q.zhat_prod) begin
+      term = live[decode_q.square_index] ? div_res : FP32_ONE;
+      mul_op[0] = op_add(decode_q.zhat_prod_start ? FP32_ONE : mul_res[0], term);
+    end
+    if (decode_q.zhat_fold) mul_op[0] = op_add(prod_even_q, mul_res[0]);
+    if (decode_q.zhat_ratio) div_op = op_add(fp32_neg(mul_res[0]), rho_own);
+    if (decode_q.zhat_sqrt) sqrt_op = op_add(fp32_abs(div_res), FP32_ZERO);
 
-      // Eigenvectors
-      PH_VEC: begin
-        if (ctrl.step == STEP_W'(0)) add_op[3] = op_add(root_org[lane], root_tau[lane]);
-        if (ctrl.step < block) begin
-          add_op[0] = op_sub(pole[bus_index(KIDX_W'(ctrl.step))], root_org[lane]);
-        end
-        if ((ctrl.step >= STEP_W'(2)) && (ctrl.step < block + STEP_W'(2))) begin
-          add_op[1] = op_sub(add_res[0], root_tau[lane]);
-        end
-        if ((ctrl.step >= STEP_W'(4)) && (ctrl.step < block + STEP_W'(4))) begin
-          j = ctrl.step - STEP_W'(4);
-          div_op = op_add(zh[bus_index(KIDX_W'(j))], add_res[1]);
-        end
-        if ((ctrl.step >= STEP_W'(12)) && (ctrl.step < block + STEP_W'(12))) begin
-          j = ctrl.step - STEP_W'(12);
-          term = live[bus_index(KIDX_W'(j))] ? div_res : FP32_ZERO;
-          mul_op[0] = op_add(term, term);
-        end
-        if ((ctrl.step >= STEP_W'(14)) && (ctrl.step < block + STEP_W'(14))) begin
-          j = ctrl.step - STEP_W'(14);
-          term = live[bus_index(KIDX_W'(j))] ? mul_res[0] : FP32_ZERO;
-          add_op[2] = op_add((j < STEP_W'(2)) ? FP32_ZERO : add_res[2], term);
-        end
-        if (ctrl.step == block + STEP_W'(15)) add_op[2] = op_add(norm_even_q, add_res[2]);
-        if (ctrl.step == block + STEP_W'(17)) sqrt_op = op_add(add_res[2], FP32_ZERO);
-        if (ctrl.step == block + STEP_W'(25)) div_op = op_add(FP32_ONE, sqrt_res);
-        if ((ctrl.step >= block + STEP_W'(34)) && (ctrl.step < (block << 1) + STEP_W'(34))) begin
-          mul_op[0] = op_add(u_rd_a, inv_q);
-        end
-      end
+    // Eigenvectors
+    if (decode_q.vec_sum) add_op[3] = op_add(root_org[lane], root_tau[lane]);
+    if (decode_q.vec_diff) add_op[0] = op_sub(pole[decode_q.step_index], root_org[lane]);
+    if (decode_q.vec_shift) add_op[1] = op_sub(add_res[0], root_tau[lane]);
+    if (decode_q.vec_quot) div_op = op_add(zh[decode_q.quot_index], add_res[1]);
+    if (decode_q.vec_square) begin
+      term = live[decode_q.square_index] ? div_res : FP32_ZERO;
+      mul_op[0] = op_add(term, term);
+    end
+    if (decode_q.vec_norm) begin
+      term = live[decode_q.norm_index] ? mul_res[0] : FP32_ZERO;
+      add_op[2] = op_add(decode_q.vec_norm_start ? FP32_ZERO : add_res[2], term);
+    end
+    if (decode_q.vec_fold) add_op[2] = op_add(norm_even_q, add_res[2]);
+    if (decode_q.vec_sqrt) sqrt_op = op_add(add_res[2], FP32_ZERO);
+    if (decode_q.vec_inv) div_op = op_add(FP32_ONE, sqrt_res);
+    if (decode_q.vec_scale) mul_op[0] = op_add(u_rd_a, inv_q);
 
-      // Rotations back, c and s of the pair in flight
-      PH_UNDO: begin
-        if (undo_valid_q[0]) begin
-          mul_op[0] = op_add(undo_c_q[0], u_rd_a);
-          mul_op[1] = op_add(undo_s_q[0], u_rd_b);
-        end
-        if (undo_valid_q[1]) begin
-          mul_op[0] = op_add(undo_c_q[1], undo_uj_q);
-          mul_op[1] = op_add(undo_s_q[1], undo_ui_q);
-        end
-        if (undo_valid_q[2]) add_op[0] = op_add(mul_res[0], mul_res[1]);
-        if (undo_valid_q[3]) add_op[1] = op_sub(mul_res[0], mul_res[1]);
+    // Rotations back, c and s of the pair in flight
+    if (decode_q.undo) begin
+      if (undo_valid_q[0]) begin
+        mul_op[0] = op_add(undo_c_q[0], u_rd_a);
+        mul_op[1] = op_add(undo_s_q[0], u_rd_b);
       end
-
-      // Merge multiply
-      PH_MMUL: begin
-        if (mm_valid_q[0]) begin
-          mul_op[0] = op_add(q_rd_data[KIDX_W'(base)+KIDX_W'(mm_col_q[0])], u_rd_a);
-          mul_op[1] = op_add(q_rd_data[KIDX_W'(base)+KIDX_W'(half)+KIDX_W'(mm_col_q[0])], u_rd_b);
-        end
-        if (mm_valid_q[2]) begin
-          add_op[0] = op_add((mm_col_q[2] < POS_W'(2)) ? FP32_ZERO : add_res[0], mul_res[0]);
-          add_op[2] = op_add(
-            (mm_col_q[2] < POS_W'(2)) ? FP32_ZERO : add_res[2],
-            mm_right_col_q[2] ? mul_res[1] : FP32_ZERO
-          );
-        end
-        if (mm_valid_q[4] && (K_W'(mm_col_q[4]) == half - K_W'(1))) begin
-          add_op[1] = (half > K_W'(1)) ? op_add(mm_even_q, add_res[0]) :
-              op_add(add_res[0], FP32_ZERO);
-          add_op[3] = (half > K_W'(1)) ? op_add(mm_right_even_q, add_res[2]) :
-              op_add(add_res[2], FP32_ZERO);
-        end
+      if (undo_valid_q[1]) begin
+        mul_op[0] = op_add(undo_c_q[1], undo_uj_q);
+        mul_op[1] = op_add(undo_s_q[1], undo_ui_q);
       end
+      if (undo_valid_q[2]) add_op[0] = op_add(mul_res[0], mul_res[1]);
+      if (undo_valid_q[3]) add_op[1] = op_sub(mul_res[0], mul_res[1]);
+    end
 
-      default: ;
-    endcase
+    // Merge multiply
+    if (decode_q.mmul) begin
+      if (mm_valid_q[0]) begin
+        mul_op[0] = op_add(q_rd_data[KIDX_W'(base)+KIDX_W'(mm_col_q[0])], u_rd_a);
+        mul_op[1] = op_add(q_rd_data[KIDX_W'(base)+KIDX_W'(half)+KIDX_W'(mm_col_q[0])], u_rd_b);
+      end
+      if (mm_valid_q[2]) begin
+        add_op[0] = op_add((mm_col_q[2] < POS_W'(2)) ? FP32_ZERO : add_res[0], mul_res[0]);
+        add_op[2] = op_add(
+          (mm_col_q[2] < POS_W'(2)) ? FP32_ZERO : add_res[2],
+          mm_right_col_q[2] ? mul_res[1] : FP32_ZERO
+        );
+      end
+      if (mm_valid_q[4] && (K_W'(mm_col_q[4]) == half - K_W'(1))) begin
+        add_op[1] = (half > K_W'(1)) ? op_add(mm_even_q, add_res[0]) :
+            op_add(add_res[0], FP32_ZERO);
+        add_op[3] = (half > K_W'(1)) ? op_add(mm_right_even_q, add_res[2]) :
+            op_add(add_res[2], FP32_ZERO);
+      end
+    end
   end
 
   // Lane operator set, shared with the other unit
