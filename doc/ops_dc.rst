@@ -557,6 +557,16 @@ them:
   flop, and the results go back by the fixed binding. The checker of
   msv_dc_lane_ops asserts that no unit ever issues to an operator that it
   does not own in that cycle.
+* The lanes decode their operator requests a cycle ahead. msv_dc_seq
+  also presents the sequencer state of the next cycle (``ahead``), and
+  msv_dcsec_decode and msv_dcvec_decode register from it the lane's block
+  geometry (msv_dc_geom), every step compare of the request selects and
+  the bus position of every streamed operand. The path from a flop to the
+  first stage of an operator is then the request select, the cross-lane
+  operand select and the owner select of msv_dc_lane_ops. The solver's
+  split position enters its decode as well. It is written in origin cycle
+  0 and first compared for evaluation cycle 14, so the early compare
+  always sees its final value. No cycle of the schedule changes.
 * There is no reciprocal unit. A lane never needs a reciprocal in a cycle
   in which it divides, so every ``recip(x)`` of the listing is formed as
   ``div(ONE, x)`` on the lane's divider, with the same latency. Both are
