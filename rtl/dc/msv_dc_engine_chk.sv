@@ -9,6 +9,8 @@ module msv_dc_engine_chk
     input logic      start,
     input msv_job_t  start_job,
     input dc_phase_e phase,
+    input dc_ctrl_t  ctrl,
+    input dc_ahead_t ahead,
     input logic      done,
     input msv_job_t  done_job
 );
@@ -69,6 +71,31 @@ module msv_dc_engine_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(phase))
   else $error("%m: phase unknown");
 
+  // The lanes register their decode from ahead, so it must be the next cycle's state
+  a_ahead_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (ctrl.phase == $past(
+      ahead.phase
+  )) && (ctrl.step == $past(
+      ahead.step
+  )) && (ctrl.sub == $past(
+      ahead.sub
+  )) && (ctrl.tree == $past(
+      ahead.tree
+  )) && (ctrl.level == $past(
+      ahead.level
+  )) && (ctrl.k == $past(
+      ahead.k
+  )))
+  else
+    $error(
+        "%m: sequencer state in phase %0d step %0d differs from its lookahead",
+        ctrl.phase,
+        ctrl.step
+    );
+
+  logic unused_last;
+  assign unused_last = ctrl.last;
+
 endmodule
 
 bind msv_dc_engine msv_dc_engine_chk u_dc_engine_chk (
@@ -77,6 +104,8 @@ bind msv_dc_engine msv_dc_engine_chk u_dc_engine_chk (
     .start    (start),
     .start_job(start_job),
     .phase    (ctrl.phase),
+    .ctrl     (ctrl),
+    .ahead    (ahead),
     .done     (done),
     .done_job (done_job)
 );

@@ -96,6 +96,10 @@ module msv_dcvec_lane
   logic role_right;
   logic [POS_W-1:0] pair_i;
   logic [POS_W-1:0] pair_j;
+  msv_fp32_t pair_pole_i;
+  msv_fp32_t pair_pole_j;
+  msv_fp32_t pair_weight_i;
+  msv_fp32_t pair_weight_j;
   msv_fp32_t gap_q;
   msv_fp32_t zi_square_q;
   msv_fp32_t tau_q;
@@ -211,8 +215,14 @@ module msv_dcvec_lane
       .rank        (rank),
       .lam         (lam),
       .z_source    (z_source),
+      .pole        (pole),
+      .weight_z    (weight_z),
       .pair_i      (pair_i),
       .pair_j      (pair_j),
+      .pole_i      (pair_pole_i),
+      .pole_j      (pair_pole_j),
+      .weight_i    (pair_weight_i),
+      .weight_j    (pair_weight_j),
       .role_left   (role_left),
       .role_right  (role_right),
       .undo_slot   (undo_slot),
@@ -259,11 +269,9 @@ module msv_dcvec_lane
 
     // Close-pole tree
     if (decode_q.defl_pair) begin
-      mul_op[0] =
-          op_add(weight_z[bus_index(KIDX_W'(pair_i))], weight_z[bus_index(KIDX_W'(pair_i))]);
-      mul_op[1] =
-          op_add(weight_z[bus_index(KIDX_W'(pair_j))], weight_z[bus_index(KIDX_W'(pair_j))]);
-      add_op[0] = op_sub(pole[bus_index(KIDX_W'(pair_j))], pole[bus_index(KIDX_W'(pair_i))]);
+      mul_op[0] = op_add(pair_weight_i, pair_weight_i);
+      mul_op[1] = op_add(pair_weight_j, pair_weight_j);
+      add_op[0] = op_sub(pair_pole_j, pair_pole_i);
     end
     if (decode_q.defl_square) begin
       add_op[0] = op_add(mul_res[0], mul_res[1]);

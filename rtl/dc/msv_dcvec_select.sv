@@ -18,8 +18,14 @@ module msv_dcvec_select
     input  logic      [ POS_W-1:0] rank        [K_MAX],
     input  msv_fp32_t              lam         [K_MAX],
     input  msv_fp32_t              z_source    [K_MAX],
+    input  msv_fp32_t              pole        [K_MAX],
+    input  msv_fp32_t              weight_z    [K_MAX],
     output logic      [ POS_W-1:0] pair_i,
     output logic      [ POS_W-1:0] pair_j,
+    output msv_fp32_t              pole_i,
+    output msv_fp32_t              pole_j,
+    output msv_fp32_t              weight_i,
+    output msv_fp32_t              weight_j,
     output logic                   role_left,
     output logic                   role_right,
     output logic                   undo_slot,
@@ -75,6 +81,54 @@ module msv_dcvec_select
     end
     role_left  = live_q && has_i && has_j && (pair_i == offset);
     role_right = live_q && has_i && has_j && (pair_j == offset);
+  end
+
+  // Operands of the tree pair. We select them one-hot over the lanes rather
+  // than through the encoded positions, because live changes in the cycle
+  // before and the encoder and the wide index mux behind it did not fit in the
+  // cycle with the operator's first stage. Without a pair member the select
+  // falls back to position 0, as the encoded select does.
+  always_comb begin
+    logic [  K_W-1:0] group;
+    logic [  K_W-1:0] group_base;
+    logic [  K_W-1:0] half_start;
+    logic [  K_W-1:0] position;
+    logic [K_MAX-1:0] left;
+    logic [K_MAX-1:0] right;
+    logic [K_MAX-1:0] pick_i;
+    logic [K_MAX-1:0] pick_j;
+    group      = K_W'(2) << ctrl.tree;
+    group_base = K_W'(offset) & ~(group - K_W'(1));
+    half_start = group_base + (group >> 1);
+    for (int source = 0; source < K_MAX; source++) begin
+      position = K_W'(source) - base;
+      left[source] = (K_W'(source) >= base) && (position >= group_base) &&
+          (position < half_start) && (position < size) && live[source];
+      right[source] = (K_W'(source) >= base) && (position >= half_start) &&
+          (position < group_base + group) && (position < size) && live[source];
+    end
+    for (int source = 0; source < K_MAX; source++) begin
+      pick_i[source] = left[source] && !(|(left >> (source + 1)));
+      pick_j[source] = right[source] && !(|(right << (K_MAX - source)));
+      if (K_W'(source) == base) begin
+        pick_i[source] = pick_i[source] || !(|left);
+        pick_j[source] = pick_j[source] || !(|right);
+      end
+    end
+    pole_i   = FP32_ZERO;
+    pole_j   = FP32_ZERO;
+    weight_i = FP32_ZERO;
+    weight_j = FP32_ZERO;
+    for (int source = 0; source < K_MAX; source++) begin
+      if (pick_i[source]) begin
+        pole_i   = pole_i | pole[source];
+        weight_i = weight_i | weight_z[source];
+      end
+      if (pick_j[source]) begin
+        pole_j   = pole_j | pole[source];
+        weight_j = weight_j | weight_z[source];
+      end
+    end
   end
 
   // Rotation of the current undo group
