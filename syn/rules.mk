@@ -41,6 +41,7 @@ SYN_PATHS_msv_dcvec_lane = from:pole* from:weight_z* from:root_tau* from:root_or
 SYN_PATHS_msv_dc_lane_ops = from:sec_req* from:vec_req*
 SYN_PATHS_msv_dc_slice = from:ctrl* from:ahead* from:pole* from:weight* from:live* \
                          from:q_rd_data*
+SYN_PATHS_msv_dcsec_slice = from:ctrl* from:ahead* from:pole* from:weight* from:live*
 SYN_PATHS ?= $(SYN_PATHS_$(UNIT))
 
 # Sources: the packages, then the lists of the build in order, one level of -f expanded
@@ -109,6 +110,7 @@ synth-top:
 # Blocks synthesized on their own with make synth, timed together under a wrapper netlist
 # syn/<unit>.v written for the default build
 SYN_JOIN_msv_dc_slice = msv_dcsec_lane msv_dcvec_lane msv_dc_lane_ops
+SYN_JOIN_msv_dcsec_slice = msv_dcsec_lane msv_dc_lane_ops
 SYN_JOIN = $(SYN_JOIN_$(UNIT))
 SYN_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_JOIN_LIBS = $(addprefix $(SYN_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
