@@ -566,7 +566,11 @@ them:
   operand select and the owner select of msv_dc_lane_ops. The solver's
   split position enters its decode as well. It is written in origin cycle
   0 and first compared for evaluation cycle 14, so the early compare
-  always sees its final value. No cycle of the schedule changes.
+  always sees its final value. The live flags of a close-pole pair change
+  in the cycle before the pair is read, so they cannot be decoded early.
+  msv_dcvec_select instead picks the pair's poles and weights one-hot over
+  the lanes, without the encoded positions. No cycle of the schedule
+  changes.
 * There is no reciprocal unit. A lane never needs a reciprocal in a cycle
   in which it divides, so every ``recip(x)`` of the listing is formed as
   ``div(ONE, x)`` on the lane's divider, with the same latency. Both are

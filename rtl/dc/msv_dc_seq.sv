@@ -5,7 +5,8 @@
 // a fixed length for the level's block size, and the tree phases count their
 // tree steps in a sub-step and tree field so the lanes never divide. The
 // origin and iteration phases end two cycles before their new tau lands,
-// because the next pass reads tau only in its third cycle.
+// because the next pass reads tau only in its third cycle. The state of the
+// next cycle also goes out on ahead, so the lanes can register their decode.
 module msv_dc_seq
   import msv_pkg::*;
   import msv_dc_pkg::*;
