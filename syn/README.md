@@ -345,8 +345,33 @@ with about 500 ps to spare, except the live flags. Their worst path runs
 through the merge lane's pair search (978 ps in msv_dcvec_lane, from `live`
 to its request outputs) into the first stage of adder 2, which the two units
 share, and misses by 32 ps. The slice hold figures are +49.3 ps (WC) and
-+16.3 ps (BC). The fix needs a register in this path and so a schedule
-change, which has not been made.
++16.3 ps (BC). These figures are for commit c07e00c.
+
+The lanes now decode their requests one cycle ahead. msv_dc_seq gives the
+state of its next cycle on an `ahead` output, and `msv_dcsec_decode` and
+`msv_dcvec_decode` register from it the lane geometry, every step compare of
+the request selects and the bus index of each streamed operand, so no cycle
+of the schedule moves. The merge lane picks its pair's poles and weights
+one-hot over the lanes. `make synth-join UNIT=msv_dcsec_slice` joins the new
+solver lane with the operator set and ties the merge lane's requests to
+zero (commit 925d138, 69,170 cells):
+
+| Solver-half slice paths | WC setup | BC setup |
+|---|---|---|
+| worst path, from the `lane` port | 46.4 | 1418.8 |
+| from `ctrl` | 1906.3 | 2325.5 |
+| from `ahead` | 1693.0 | 2210.9 |
+| from `pole` | 577.6 | 1679.2 |
+| from `weight`, `weight_z` | 452.5 | 1634.9 |
+| from `live` | 147.0 | 1466.0 |
+
+The worst path starts at the lane index, which the engine ties to a
+constant. The whole slice was not measured again, because ABC stopped with
+a segmentation fault on the new msv_dcvec_lane twice (`make synth
+UNIT=msv_dcvec_lane SYN_STAGE=synth ABC_AREA=1`), so the live-flag path
+through the merge lane's pair search (-31.9 ps before the one-hot select)
+has no figure on the new RTL. The path from msv_dc_seq into the decode
+registers is timed only from the 300 ps budget on `ahead`.
 
 ### Not synthesized
 
