@@ -153,13 +153,18 @@ settings of `make synth-units`, one unit at a time. Slack is in ps,
 area in µm² from the Yosys report including macros. WC is the slow corner and
 BC the fast one. The target is positive setup slack at both corners at
 3,000 ps. The figures are for the RTL of commit 7fc9d0b, except the msv_dma
-and D&C rows, which are for commit c07e00c. msv_cmd has changed since its row
-was measured and was not run again.
+and D&C rows, which are for commit c07e00c, and the msv_cmd row, which is for
+commit afa5bc1. On the way there msv_cmd missed 3 ns by 58.1 ps and then by
+1.3 ps at the slow corner, on a path from CRING_SIZE through the ring
+selection into `sel_ring_q`. The selection now compares the four head
+releases pairwise in parallel and applies the refilling hold at the
+selection flops, and the wb_time choice compares its candidate ends at
+once, with no cycle moved at the ports or in the records.
 
 | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
 | msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2142.5 | 26.7 |
-| msv_cmd | 126,738 | 16,792 | 0 | 662.8 | 12.6 | 1649.1 | 22.1 |
+| msv_cmd | 160,521 | 20,147 | 0 | 629.6 | 12.6 | 1602.8 | 22.1 |
 | msv_dma | 58,449 | 8,252 | 0 | 1217.9 | 39.6 | 1990.2 | 32.8 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 |
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
@@ -418,7 +423,7 @@ follows.
 | msv_dc_lane_ops | 43,371, the same at every build | unit by unit: the FP operators of its msv_dc_ops, because it does not shrink at K_MAX 8 |
 | msv_chbuf, msv_hh_store, msv_dcvec_lane | 74,907, 82,464 and 74,425 | whole at K_MAX 8, where rows, rotates and cross-lane selects are a quarter as wide |
 | msv_dma | 58,449 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
-| msv_cmd | 126,738 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs, msv_cmd_time |
+| msv_cmd | 160,521 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs with msv_cmd_exports, msv_cmd_time |
 | msv_gram | about 1.2 million (64 lanes of 19,351) | unit by unit: msv_gram_lane whole at the default build, and the FP conversion operators |
 | msv_ubuild | 64,447 besides its 174 FP operators | unit by unit: msv_ubuild_tree, msv_ubuild_pack and the FP operators |
 | msv_dc_engine | 135,650 besides its 96 lane blocks, about 4.7 million with them | unit by unit: msv_dc_seq, msv_dc_outbank and the three lane blocks above |
