@@ -10,54 +10,60 @@ reported without failing the run.
 Failing tests
 -------------
 
-No test of ``make test`` fails, and ``dv/known_failures.txt`` lists none.
-In the last whole run of ``.ci/run`` every unit and model test and every
-``ci`` run of the five builds passed (121 passed, 0 failed). The
-four-ring runs of ``random`` and ``rings`` that used to fail now pass on
-every build. Their failures had two causes. The testbench posted more
-descriptors than the eight job slots hold, so a later job of another ring
-was admitted ahead of a descriptor that waited for a slot, which the
-specification allows, and the testbench now posts in order within the
-slots. The RTL also let a head be selected in the one cycle after another
-ring's head had landed but before it was eligible, and selection now
-waits for that cycle (the msv_cmd unit test ``landing order`` and
-``known order`` cases fail on the old RTL). The K_MAX 16 runs ``random``
-seeds 3 and 5 (24 jobs, four rings), which failed on the old testbench,
-pass on the new one.
+Two tests fail and are listed in ``dv/known_failures.txt``. The unit
+entry ``dma-share-slow`` shows a design fault of the write port (below).
+The top-level run ``read_interleave`` seed 1 on the M_MAX = 32 build, in
+the full tier, misses its own case. All twelve jobs run
+with outcome OK and every export matches the model, but the memory model
+never returns a read beat between the beats of another burst, so the test
+reports that it missed its case. The fault is in the test, not the RTL.
+Its descriptor latency and admission window are sized for the rows of
+M = 128, and with at most 32 rows of at most four beats the rows of one
+job are read before the next descriptor returns. On M_MAX = 64 the same
+seed passes with only four interleaved beats, so the margin is small
+there as well.
 
 Design faults not yet fixed
 ---------------------------
 
-These were found by reading the RTL against the review of the job-slot,
-export-end and shared-operator rules (Design review, last table). None
-has a test yet.
-
-* The drain bound of an export bank undercounts write bursts (medium).
-  The bound D = 112 × ⌈B/16⌉ + WRITE_ALLOW counts one write-port turn per
-  16 beats, but msv_dma_wsched sends Σ, every V column and every U column
-  as bursts of their own and splits a burst at a 4 KB boundary. At K = 16,
-  T = 3 with SIGMA and V, the 13 beats book one turn (D = 368 at
-  WRITE_ALLOW 256) and leave as four bursts. With three other exports
-  holding 16-beat bursts ready, the export can get WRITE_OVERRUN although
-  memory answers within WRITE_ALLOW. U at M = 36, T = 16 (16 bursts against
-  9 turns) and a K = 10 Gram export across a 4 KB boundary (2 against 1)
-  are short in the same way. The Exports section of the interface
-  specification points here.
-* wb_time takes the later of the last answered export end and the last
-  stopped export end by comparing timebase values (msv_cmd_jobs), so a
-  backward timebase jump between the two ends can give the earlier one
-  (low). The record carries TIMEBASE_JUMP in that case.
-* The U RAM of the msv_dcvec lanes (``u_u_ram_b``) is read and written at
-  the same address in one cycle in most top-level runs that use the D&C
-  stage, and ``msv_ram_chk`` reports it as a warning (for example 2,010
-  warnings over the first 15 K_MAX 16 runs). Every export stays bit-exact
-  against the model with the flop RAMs, so the word read in that cycle is
-  probably unused, but that has not been shown. The RAMs now map to
-  register-file macros in synthesis, and the top level has not been run
-  with the macro models (``+define+MSV_RAM_MACROS``), so whether the macro
-  returns the same word on a collision is open. The seven D&C unit-test
-  groups pass with the macro models at K_MAX 8 and raise no collision
-  there.
+* The write tracker can still hold up the write port when write responses
+  are slow and the bursts are short (medium). With 32 outstanding write
+  bursts, an export burst waits longer than the 112 cycles that the drain
+  bound books once responses take 150 cycles or more with one-beat bursts,
+  or 390 cycles or more with the 16-beat Gram and U bursts (default build,
+  ``make dma-share``, longest waits 121 and 122 cycles). In the K_MAX 8
+  build, whose longest bursts are 9 beats, responses of 256 cycles already
+  give waits of up to 148 cycles. WRITE_ALLOW resets to 256, so an export
+  of short bursts can get WRITE_OVERRUN on memory that answers within
+  WRITE_ALLOW. That is reasoned from the per-burst waits and not shown at
+  the top level. The wait falls by about 1.4 cycles for each entry added
+  (16 entries fail from 120 cycles with one-beat bursts, 32 from 150 and 64
+  from 190), so keeping 112 cycles with one-beat bursts up to 256 would
+  need about 128 entries of 70 bits. The unit entry ``dma-share-slow``
+  (responses of 256 and 400 cycles, K_MAX 8) fails for this reason and is
+  listed in ``dv/known_failures.txt``. A drain bound that grows with
+  WRITE_ALLOW would close it and needs the same review as the burst count.
+* The lane banks of the Householder store (``msv_hh_store``) are read and
+  written at the same address in one cycle on the K_MAX = 32 builds in
+  runs with jobs of large K, for example 840 ``msv_ram_chk`` warnings in
+  ``corners`` seed 2 on M_MAX = 32 and on M_MAX = 64, and 120 in
+  ``large_k`` seed 1 on M_MAX = 64. The K_MAX = 16 runs raise none. These
+  banks map to register-file macros. In five runs (three on K_MAX 16, two
+  on M_MAX 32) a copy of the RAM wrapper that returns the old word
+  inverted on every collision gave the same logs and bit-exact exports,
+  so the word read in that cycle was not used there, but that is not
+  shown in general, and the read is not yet suppressed as it now is in
+  the msv_dcvec lanes.
+* The timebase of a stopped export's end is formed as
+  F + (timebase − internal counter) in the cycle its abort is issued
+  (msv_cmd_exports). That is the timebase of cycle F unless a timebase
+  jump falls between F and a later abort, which happens when the export's
+  request was accepted after F or another bank's abort took cycle F
+  (low). No test places a jump there.
+* Power, not function (low): every merged msv_dcvec lane reads its Q RAM
+  in every issue cycle of the merge multiply, although its word is taken
+  in one of them, and the result write reads the Q RAM of lanes at or
+  above K.
 
 Missed targets
 --------------
@@ -70,9 +76,14 @@ Missed targets
      - Required
      - Best figure
      - Measured by
+   * - 3 ns at the slow corner, D&C lane slice
+     - positive setup slack
+     - -31.9 ps on the RTL before the one-cycle-ahead decode (live-flag
+       path); the final merge lane has no joined figure
+     - ``make synth-join UNIT=msv_dc_slice``
    * - CI time
      - about 30 minutes
-     - 4,217 s (70 minutes) on this machine with other work beside it
+     - 3,623 s (60 minutes) on this machine, with two synthesis runs beside it
      - ``.ci/run``
 
 The latency cap is met. The schedule gives 5,843 cycles at M=64, K=16,
@@ -86,101 +97,117 @@ into eight parts of 250 random and 25 degenerate channels with seeds of
 their own. All 2,200 jobs at M=64, K=16, T=16, iters=10 and all 2,200 at
 M=K=T=32 ran at their table latency (5,843 and 10,810 cycles), spread 0.
 A part took about 1,100 s of processor time at M=64 and about 2,200 s at
-M=K=T=32, so the whole run needs about an hour of eight free cores. The
-run used the RTL of the tree before the stale-read drop of msv_cmd_fetch,
-which acts only when firmware clears ENABLE while a descriptor read is in
-flight, and the latency test never does.
+M=K=T=32, so the whole run needs about an hour of eight free cores. That
+run used the RTL before the burst-count drain bound and the other
+msv_cmd changes of this round. None of them changes a stage latency, and
+the ``latency`` test of ``make test`` ran on the final RTL, but the full
+count was not repeated.
 
-The last whole run of ``.ci/run`` took 4,217 s (70 minutes), against
-6,042 s for the one before. It ran on this machine while other work ran
-beside it: the latency count at the lowest priority for the whole run,
-and for about 20 minutes another build, a formal run and a unit test.
-Lint took 190 s. ``make test`` took 3,040 s, of which the default-build
-D&C unit-test model took 1,132 s to build before its groups could run
-(the five testbenches built beside it in 295 to 482 s each).
-``make mutants`` took 984 s once the regression had filled the compiler
-cache (34% of the compilations hit it). Elab ran beside both and took
-3,355 s, and it is now the longest step: the default, M_MAX 32 and M_MAX 64
-elaborations need 12.1 to 13.0 GB each, so they run one at a time (958,
-1,301 and 709 s in that run), with the flattened K_MAX 16 build (309 s,
-5.1 GB) under the same lock. The time was cut twice, by hierarchical
-testbench builds and then by the compiler cache, narrowed mutant rows and
-elab beside the mutants, and it is still more than twice the aim. The
-next step would be a smaller elaboration of the K_MAX 32 builds, so that
-two can run at once.
+The last whole run of ``.ci/run`` took 3,623 s (60 minutes), against
+4,217 s for the one before. Lint took 177 s, ``make test`` 2,344 s and
+``make mutants`` 1,102 s, and elab ran beside them in 512 s (3,355 s
+before). Two single-process synthesis runs ran beside it at a lower
+priority. Elab is now split for the K_MAX 32 builds (Verification, section
+Continuous integration) and no process needs more than about 5.3 GB, so
+the length of CI is set by ``make test`` and ``make mutants`` in series.
+Of ``make test``, the default-build D&C unit-test model is the longest
+single build, before its groups can run. The time was cut three times and
+is still twice the aim. The next step would be a lighter default-build
+D&C unit test or mutants that start as soon as their test's build is done.
 
 Not built or not run
 --------------------
 
-* msv_dc_engine has not been synthesized at any build, before or after
-  the operator sharing. The default build was stopped after 21 minutes
-  with Yosys at 5.2 GB still in the coarse passes, and the K_MAX 8 build
-  after 16 minutes in the resource sharing pass. Its operators per lane
-  (18 before, 11 after) are counted from the RTL.
-* msv_hh and msv_gram were synthesized with their lanes, stores and FP
-  operators kept as separate blocks (Synthesis, section Units with kept
-  blocks), and the rest of each unit meets 3 ns at both corners. A path
-  from one kept block through the rest into another is not bounded by
-  these figures. msv_back with kept blocks has an area but its timing
-  step was stopped before any report. msv_ubuild has not been synthesized
-  whole or with kept blocks, and the flattened design has not been
-  synthesized at any build (``make synth-top``). The kept-block areas use
-  the FP operator areas of ``make synth-ops`` (speed script), not rerun
-  with the area script. The msv_cmd and msv_dma figures are for RTL older
-  than the selection, wb_time and stale-read changes.
+* The live-flag path of the D&C merge lane is not measured on the final
+  RTL. Joined with the lane operator set (``make synth-join
+  UNIT=msv_dc_slice``), the lanes of commit c07e00c missed 3 ns at the slow
+  corner by 559 ps from the control word and by 32 ps from the live flags
+  through the merge lane's pair search. The lanes now decode their requests
+  one cycle ahead with no change to the schedule, and the solver half meets
+  (+46.4 ps worst, +1,906 ps from the control word, ``make synth-join
+  UNIT=msv_dcsec_slice``). The merge lane also picks its pair one-hot now,
+  but ABC stopped with a segmentation fault on the new msv_dcvec_lane in
+  both area-script runs, so the whole slice has no figure.
+  With the speed script msv_dcvec_lane synthesizes (79,626 cells, +1,177 ps
+  at the slow corner alone, its selects +1,878 to +2,139 ps), but the
+  joined slice had not reported when this list was written.
+* msv_dc_engine has no timing figure of its own. It was synthesized with
+  its 32 solver lanes, 32 merge lanes and 32 lane operator sets kept
+  (``make synth UNIT=msv_dc_engine KEEP=1 ABC_AREA=1``): the rest is
+  135,650 cells and 17,578 µm² with the 16 output-bank macros, about
+  510,000 µm² and 4.7 million cells per engine with the lanes. Its timing
+  step was stopped after 83 minutes (99 minutes of processor time, 2.9 GB)
+  in the pre-placement buffering of the cut netlist, before any report.
+  The flattened engine was not tried again after the two earlier attempts
+  stopped in the coarse passes of Yosys.
+* The flattened design (``make synth-top``, K_MAX 8) stopped at its
+  70-minute limit in the resource sharing pass of Yosys, where it had been
+  since about minute 10 (peak 3.3 GB). A K_MAX 8 run with the big blocks
+  kept (``SYN_KEEP_msv_top`` in ``syn/rules.mk``) was prepared and not
+  run, so the design has not been synthesized whole at any build.
+* The kept-block runs (msv_hh, msv_gram, msv_back, msv_ubuild) bound a
+  path from the rest into a kept block and out of one, but not a path from
+  one kept block through the rest into another. msv_back has one of 282 ps
+  of rest logic (sort index into the store's read address). The
+  kept-block areas use the FP operator areas of ``make synth-ops`` (speed
+  script).
 * ``make pnr`` and the gate-level check from X in Icarus have not been
-  run.
-* Timing risks seen by reading, not measured: the schedule calculator
-  evaluates all five latency functions in one cycle (it met 3 ns with 663 ps
-  of slack in the unit synthesis, and a form with constant tables was backed
-  out because Verilator did not finish evaluating them), and the D&C lanes
-  have one-cycle 32-way selects. The 32:1 select of ``hh_dc_wr_data`` in
-  msv_hh lies in the rest of the kept-block run, which has +1,921 ps of
-  setup slack at the slow corner.
+  run. ``syn/README.md`` gives how ``make pnr`` will take the design.
 * Coverage (90% of lines and branches) is not measured, and the formal
   proofs are not in CI. ``make cmd-formal`` passes its five bounded proofs
   (depths 20, 20, 16, 20 and 10) and three cover tasks of msv_cmd at
-  K_MAX = 4 (8 passed, 0 failed, about 6 minutes on the shared machine).
-  No proof is unbounded: ``abc pdr`` decided only one assertion in 420 s,
-  and k-induction was not tried.
+  K_MAX = 4 (8 passed, 0 failed). No proof is unbounded: ``abc pdr``
+  decided only one assertion in 420 s, and k-induction was not tried.
 * The bounded proofs of msv_cmd stop short of some events. The schedule
   proof (``admit sched``) runs to depth 10 and so checks only an admission
   in cycle 9, the earliest, with no higher head checked, because cycle 9
   alone takes about two minutes. The stage spacing of a later or second
   admitted job is not proven. The job table proofs run to depth 20, and
   the record of a job in a reused slot, about 29 cycles from reset, is not
-  reached.
-* Nine properties of the formal harnesses of msv_cmd have no concurrent
-  assertion in ``rtl/ctrl/msv_cmd_chk.sv``, so they are not checked in
-  simulation (listed in Verification, section Formal proofs of msv_cmd).
-* Eleven findings of the review of the job-slot, export-end and
-  shared-operator rules were wording gaps, now written into the
-  specification, that no test covers yet (Design review, rows marked
-  "None yet").
-* The full tier of the top-level regression has not run on the M_MAX 32,
-  M_MAX 64 and default builds since the fixes of this round, except the
-  default-build error, stall and overrun tests, which pass. On K_MAX 16 it
-  ran on the testbench before the in-order posting (36 of 42 runs passed,
-  the six failures all four-ring streams), without random seeds 6 to 10
-  and 13 to 16. The single-channel stall tests and ``read_interleave``
-  were added to the full tier of K_MAX 16, M_MAX 32 and M_MAX 64 and have
-  not run there.
+  reached. The split of the job table into msv_cmd_jobs and
+  msv_cmd_exports was checked against the old module by an equivalence
+  miter only to depth 8, besides the unit test and the proofs.
+* The full tier of the top-level regression ran in part on the RTL before
+  this round's changes: M_MAX 64 45 of 55 lines passed (random seeds 5 to
+  10 and 13 to 16 not run), M_MAX 32 36 passed and ``read_interleave``
+  failed (listed above) with 18 lines not run, K_MAX 16 49 passed with six
+  random seeds not run. The default build's full tier was not run. On the
+  final RTL the new drain tests ran on K_MAX 8 and 16 only, so the
+  default-build ``s2_drain`` and ``slow_writes`` run only in ``make test``
+  and the default-build overrun and stall tests not at all.
+* The top level was run with the RAM macro models
+  (``+define+MSV_RAM_MACROS``) only on three K_MAX 16 runs, which pass
+  bit-exact with logs equal to the flop-RAM runs. The macro models return
+  the old word on a read and write of one address, like the flop RAMs, so
+  what the real macro returns is still open for the Householder store
+  (above).
 * No top-level test posts more descriptors than job slots on several
   rings with an expected outcome, because that outcome depends on retire
   times. The job slots are exercised by the one-ring streams (``random``
   with ``+RINGS=1``, 12 and 24 jobs), ``s3_late_rows`` and the msv_cmd
   unit test.
-* ``make tb-lint`` (Verible lint of the testbench, outside CI) stops on
-  syntax that Verible does not parse in ``dv/tb/msv_tb_tests_errors.svh``.
-* ``make elab`` flattens only the K_MAX = 8 and 16 builds. The three
-  K_MAX = 32 builds (default, M_MAX = 32 and 64) are checked module by
-  module, so a loop that crosses units and exists only at K_MAX = 32
-  would not be found.
+* Review findings without a test: the padding after every segment of an
+  export left unwritten (R3-5), WRITE_ALLOW large enough that a 32-bit sum
+  would wrap (R3-8), and a WRITE_ALLOW write during a job's admission check
+  (R2-5). The U FP32 and Gram shapes of R2-3 pass on the old RTL too,
+  because no top-level traffic put them past the old bound, so their
+  tests check only the new one.
+* msv_cmd meets 3 ns again (Synthesis, units table). The timing changes of
+  the ring selection and of the wb_time choice were checked against the
+  old modules by equivalence miters outside the repository: msv_cmd_admit
+  at K_MAX 4 was proven equal, msv_cmd_exports only with the cycle width
+  cut to 10 and 24 bits, because the 64-bit miter did not finish in 15
+  minutes. The unit test, the proofs and the K_MAX 8 ci tier give the
+  same results as before the change.
+* The lane decode checker ``msv_dc_decode_chk`` (the geometry registered a
+  cycle ahead equals that of the current level and K) runs in the D&C unit
+  test only. The top-level testbench leaves it out, as it leaves out
+  ``msv_dcvec_lane_chk``, because it binds inside the lane blocks that the
+  testbench builds hierarchically, where the testbench's ``$assertoff``
+  before the first reset does not reach.
 * A counter increment in the same cycle as its clear is covered by the
   msv_cmd unit test, not at the top level, because that cycle cannot be
   seen at the ports.
-* ``msv_cmd_jobs.sv`` (686 lines) is past the house split size of about
-  600 lines of logic.
 
 Mutants
 -------
@@ -189,16 +216,23 @@ The table ``dv/mutants/mutants.tsv`` holds 31 deliberate test bugs, each
 applied to a copy of the RTL. ``make mutants`` runs them all in CI, each
 against the narrowest test that kills it (``dma-k8`` for the msv_dma rows,
 ``back-k8`` for the msv_back rows but M18, ``dc-k8-sizes`` for M26 and
-M29). The line numbers of the msv_cmd_fetch rows follow the edits of this
-round, and the runner also finds a row by its text when that text occurs
-once in the file.
+M29). When a row's line has moved, the runner finds its text where it
+occurs once in the file, follows the line through the git history of the
+file where the text occurs more than once (M01), and without history
+takes the nearest occurrence. A row counts as killed only when its test
+ran and failed, so a compiler killed for lack of memory or a crash before
+the simulation started fails the row instead of killing it. An earlier
+runner counted any non-zero exit as a kill, and one M10 run in a helper's
+branch was such a false kill before the rerun killed it for real.
 
-The last whole run of ``.ci/run`` gave these results on the tree before
-the stale-read fix of msv_cmd_fetch. M01 was reported as a failed row
-because an edit above it had moved its line and its text occurs more than
-once in the file, so the runner could not find it. Its line number is now
-corrected in the table, and M01 was run again on the final tree
-(``run_mutants.py --ids M01``, result below).
+M22 (extra Q RAM reads in the merge multiply) survived until this round.
+It is now killed by ``dc-k8-every-size`` through a rule of the D&C lane RAM
+checker (``msv_dcvec_ram_chk``): a Q read in the sort or the merge multiply
+addresses a row of the lane's own child block. The mutant's extra reads in
+the drain cycles wrap past the child block. By reading, they change no
+exported word, but no equivalence proof was run.
+
+The last whole run of ``.ci/run`` gave these results.
 
 .. list-table::
    :header-rows: 1
@@ -206,18 +240,11 @@ corrected in the table, and M01 was run again on the final tree
 
    * - Result
      - Rows
-   * - Killed (29)
-     - M01, M02, M03, M04, M05, M06, M07, M08, M09, M10, M11, M12, M13, M14,
-       M15, M16, M19, M20, M21, M23, M24, M25, M26, M27, M28, M29, M30, M31,
-       M32 (M08 by ``dma-k8``, which checks that every request port is ready
-       and nothing is written after a reset without a request)
+   * - Killed (30)
+     - M01 to M17 and M19 to M32 (M08 by ``dma-k8``, which checks that
+       every request port is ready and nothing is written after a reset
+       without a request, M22 by ``dc-k8-every-size``)
    * - Equivalent, waived (1)
      - M18 (reason in ``dv/mutants/waivers.txt``)
-   * - Surviving, test still missing (1)
-     - M22 (extra Q RAM reads in the merge multiply, not seen by any group
-       of the K_MAX = 8 D&C test). By reading, the extra reads change only
-       a held read word that nothing takes, but that argument rests on the
-       phase order of the whole msv_dc_engine, and no equivalence proof was
-       tried. Reason in ``dv/mutants/known_survivors.txt``.
 
 A surviving row that is not listed fails ``make mutants``.

@@ -84,6 +84,8 @@ not needed.
 | `make synth UNIT=<module>` | ASAP7 synthesis and floorplan timing of one unit (`KEEP=1` keeps its lanes, stores and operators as separate blocks) |
 | `make tb-latency` | the latency count at the requirements' full channel counts, outside CI |
 | `make cmd-formal` | bounded proofs of msv_cmd |
+| `make dma-share` | longest wait of an export burst in the write port against the write response latency |
+| `make tb-lint` | Verible lint of the top-level testbench |
 
 ## Measured results
 
@@ -103,9 +105,11 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | Householder step of length i | about 90 + i cycles | 84 + i cycles | `make hh-test` |
 | Secular iteration at merge size L | about 50 + L cycles | L + 48 cycles, every level cycle-exact | `make dc-test-k8` |
 | FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
-| Units at 3 ns, both corners | positive setup slack | +663 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist; msv_hh, msv_back, msv_ubuild and msv_dc_engine not synthesized whole | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
-| msv_hh and msv_gram at 3 ns, lanes, stores and operators kept as blocks | positive setup slack | rest of msv_hh +1,921 ps, rest of msv_gram +2,046 ps at the slow corner; msv_back timing, msv_ubuild and msv_dc_engine not measured | `make synth UNIT=<unit> KEEP=1 ABC_AREA=1` |
-| FP operators per D&C lane | one of a kind for each busy in the same cycle | 11 (18 before the sharing) | counted from the RTL of `msv_dc_lane_ops`; `make synth UNIT=msv_dc_engine` did not finish |
+| Units at 3 ns, both corners | positive setup slack | +630 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist, D&C lanes +809 to +916 ps each alone | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
+| Units with lanes, stores and operators kept as blocks | positive setup slack | rest of msv_hh +1,921 ps, msv_gram +2,046 ps, msv_back +2,004 ps, msv_ubuild +1,736 ps at the slow corner; rest of msv_dc_engine not finished (area 510,122 µm² per engine) | `make synth UNIT=<unit> KEEP=1 ABC_AREA=1` |
+| D&C lane with its operator set | positive setup slack | solver half +46 ps at the slow corner after the one-cycle-ahead decode (-559 ps before); merge lane not measured on the final RTL (-32 ps before) | `make synth-join UNIT=msv_dcsec_slice`, `UNIT=msv_dc_slice` |
+| Whole design | synthesized and timed | not finished (K_MAX 8 flattened stopped at 70 minutes in Yosys) | `make synth-top` |
+| FP operators per D&C lane | one of a kind for each busy in the same cycle | 11 (18 before the sharing), 704 over both engines | counted from the RTL of `msv_dc_lane_ops` |
 
 The accuracy figures come from the C reference model, which the RTL matches
 bit for bit in the unit tests and in the top-level scoreboard. The stage
@@ -113,13 +117,16 @@ latencies of every tested build are in `doc/schedule_table.rst`.
 
 The `ci` tier of the top-level regression runs on all five builds against
 the C reference model, with every bound checker, random memory latency,
-backpressure, errors, resets and timebase jumps, and four-ring streams posted
-in order within the eight job slots. In the last full run of `.ci/run`
-(`make test`) every run passed: 35 on the default build, 15 on K_MAX 8 and
-11 each on K_MAX 16, M_MAX 32 and M_MAX 64, with all 38 unit and model
-tests.
-The whole `.ci/run` took 4,217 s on this machine with other work beside
-it, over the half-hour aim (see the known issues).
+backpressure, errors, resets and timebase jumps, four-ring streams posted
+in order within the eight job slots, and exports drained under write
+traffic at their burst-count bound. In the last full run of `.ci/run`
+(`make test`) 127 of 128 entries passed: 35 top-level runs on the default
+build, 21 on K_MAX 8 and 11 each on K_MAX 16, M_MAX 32 and M_MAX 64, and 38
+of the 39 unit and model tests. The one failure, `dma-share-slow`, is a
+listed known issue of the write port under slow write responses. `make
+mutants` killed 30 of the 31 deliberate test bugs and the last is waived as
+equivalent. The whole `.ci/run` took 3,623 s on this machine, over the
+half-hour aim (see the known issues).
 
 The known issues, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
