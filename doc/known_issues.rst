@@ -78,8 +78,8 @@ Missed targets
      - Measured by
    * - 3 ns at the slow corner, D&C lane slice
      - positive setup slack
-     - -31.9 ps on the RTL before the one-cycle-ahead decode (live-flag
-       path); the final merge lane has no joined figure
+     - -163.1 ps from the control word through the merge lane (-194.3 ps
+       from the lane index port), +1,318.9 ps at the fast corner
      - ``make synth-join UNIT=msv_dc_slice``
    * - CI time
      - about 30 minutes
@@ -118,19 +118,21 @@ D&C unit test or mutants that start as soon as their test's build is done.
 Not built or not run
 --------------------
 
-* The live-flag path of the D&C merge lane is not measured on the final
-  RTL. Joined with the lane operator set (``make synth-join
-  UNIT=msv_dc_slice``), the lanes of commit c07e00c missed 3 ns at the slow
-  corner by 559 ps from the control word and by 32 ps from the live flags
-  through the merge lane's pair search. The lanes now decode their requests
-  one cycle ahead with no change to the schedule, and the solver half meets
-  (+46.4 ps worst, +1,906 ps from the control word, ``make synth-join
-  UNIT=msv_dcsec_slice``). The merge lane also picks its pair one-hot now,
-  but ABC stopped with a segmentation fault on the new msv_dcvec_lane in
-  both area-script runs, so the whole slice has no figure.
-  With the speed script msv_dcvec_lane synthesizes (79,626 cells, +1,177 ps
-  at the slow corner alone, its selects +1,878 to +2,139 ps), but the
-  joined slice had not reported when this list was written.
+* The D&C lane slice still misses 3 ns at the slow corner through the
+  merge lane. Joined with the lane operator set (``make synth-join
+  UNIT=msv_dc_slice``), the lanes of commit c07e00c missed by 559 ps from
+  the control word and by 32 ps from the live flags. The lanes now decode
+  their requests one cycle ahead with no change to the schedule, and the
+  merge lane picks its pair one-hot. On the final RTL the solver half meets
+  (+46.4 ps worst, ``make synth-join UNIT=msv_dcsec_slice``) and so do the
+  live flags (+61.8 ps), but the whole slice misses by 194 ps from the lane
+  index port (a constant in the engine, so pessimistic) and by 163 ps from
+  the control word, through the merge lane into the first stage of the
+  shared adder 2. ABC stopped with a segmentation fault on the new
+  msv_dcvec_lane with the area script, so that lane was synthesized with
+  the speed script for this join and the other two with the area script.
+  The remaining path needs the merge lane's request decode registered like
+  the solver's, or a register on the request, which moves the schedule.
 * msv_dc_engine has no timing figure of its own. It was synthesized with
   its 32 solver lanes, 32 merge lanes and 32 lane operator sets kept
   (``make synth UNIT=msv_dc_engine KEEP=1 ABC_AREA=1``): the rest is

@@ -371,11 +371,27 @@ zero (commit 925d138, 69,170 cells):
 | from `live` | 147.0 | 1466.0 |
 
 The worst path starts at the lane index, which the engine ties to a
-constant. The whole slice was not measured again, because ABC stopped with
-a segmentation fault on the new msv_dcvec_lane twice (`make synth
-UNIT=msv_dcvec_lane SYN_STAGE=synth ABC_AREA=1`), so the live-flag path
-through the merge lane's pair search (-31.9 ps before the one-hot select)
-has no figure on the new RTL. The path from msv_dc_seq into the decode
+constant. ABC stopped with a segmentation fault on the new msv_dcvec_lane
+twice with the area script, so for the whole slice it was synthesized with
+the speed script (`make synth UNIT=msv_dcvec_lane SYN_STAGE=synth`: 79,626
+cells, 8,415 µm², 3 macros, +1176.6 ps WC, +1825.3 ps BC alone) and joined
+with the two area-script netlists of the same commit (bcdf15e, 148,797
+cells):
+
+| Slice paths | WC setup | BC setup |
+|---|---|---|
+| worst path, from the `lane` port | -194.3 | 1318.9 |
+| from `ctrl` | -163.1 | 1338.5 |
+| from `ahead` | 1693.0 | 2210.9 |
+| from `pole` | 523.6 | 1669.2 |
+| from `weight`, `weight_z` | 455.5 | 1636.2 |
+| from `live` | 61.8 | 1444.0 |
+| from `q_rd_data` | 745.9 | 1774.0 |
+
+The live flags now meet, but a path from the control word through the
+merge lane into the first stage of the shared adder 2 still misses by
+163 ps at the slow corner. The merge lane's request decode needs the same
+treatment as the solver's. The path from msv_dc_seq into the decode
 registers is timed only from the 300 ps budget on `ahead`.
 
 ### Not synthesized
