@@ -1282,3 +1282,30 @@ at about 3,545 s, while lint, test and mutants in series took 4,214 s, so
 the run took about lint plus test plus mutants. Two whole K_MAX 32
 elaborations did not fit in memory side by side, which the split described
 under Elaboration removes.
+
+The next whole run, with the split elaboration, the burst-count drain
+bound, the new drain, review and write-port tests and every other change
+of that round, took 3,623 s. Two single-process synthesis runs ran beside
+it at a lower priority.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Notes
+   * - lint
+     - 177 s
+     - five builds, Verilator and slang, and the format check
+   * - test
+     - 2,344 s
+     - 128 entries: 127 passed and ``dma-share-slow`` failed as a listed
+       known issue (35 default, 21 K_MAX 8, 11 each on K_MAX 16, M_MAX 32
+       and M_MAX 64, 39 unit and model tests)
+   * - mutants
+     - 1,102 s
+     - 31 rows: 30 killed, M18 waived, 37% of the compilations from the
+       cache
+   * - elab (beside test and mutants)
+     - 512 s
+     - every build, the K_MAX 32 builds in parts, ``make -j3 elab``
