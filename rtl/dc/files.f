@@ -1,5 +1,6 @@
 rtl/dc/msv_dc_pkg.sv
 rtl/dc/msv_dc_geom.sv
+rtl/dc/msv_dc_geom_ahead.sv
 rtl/dc/msv_dcsec_decode.sv
 rtl/dc/msv_dcvec_decode.sv
 rtl/dc/msv_dc_ops.sv

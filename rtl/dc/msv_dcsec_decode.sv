@@ -21,63 +21,46 @@ module msv_dcsec_decode
     output dc_sec_decode_t              decode
 );
 
-  // Geometry of the next cycle
+  logic [STEP_W-1:0] next_block;
   logic [K_W-1:0] next_base;
   logic [POS_W-1:0] next_offset;
   logic [K_W-1:0] next_size;
-  logic [K_W-1:0] next_half;
-  logic next_merged;
-  logic next_active;
-  logic [STEP_W-1:0] next_block;
-
-  // Geometry of this cycle
-  logic [STEP_W-1:0] block_q;
-  logic [K_W-1:0] mask_q;
-  logic [K_W-1:0] size_q;
-  logic active_q;
+  logic [K_W-1:0] half;
+  logic merged;
 
   dc_sec_decode_t next_decode;
   dc_sec_decode_t decode_q;
 
-  msv_dc_geom u_geom (
-      .lane  (lane),
-      .level (ahead.level),
-      .k     (ahead.k),
-      .base  (next_base),
-      .offset(next_offset),
-      .size  (next_size),
-      .half  (next_half),
-      .merged(next_merged),
-      .active(next_active)
+  msv_dc_geom_ahead u_geom (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lane       (lane),
+      .level      (ahead.level),
+      .k          (ahead.k),
+      .next_block (next_block),
+      .next_base  (next_base),
+      .next_offset(next_offset),
+      .next_size  (next_size),
+      .block      (block),
+      .base       (base),
+      .offset     (offset),
+      .size       (size),
+      .half       (half),
+      .merged     (merged),
+      .active     (active)
   );
 
-  assign next_block = STEP_W'(1) << ahead.level;
-
   logic unused_geom;
-  assign unused_geom = ^{next_base, next_offset, next_half, next_merged, ahead.sub, ahead.tree};
+  assign unused_geom = ^{next_base[K_W-1:KIDX_W], next_offset, half, merged, ahead.sub, ahead.tree};
 
-  // The reset values are the geometry of level 0 and k 0, which the sequencer holds in reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_q  <= STEP_W'(1);
-      mask_q   <= '0;
-      size_q   <= '0;
-      active_q <= 1'b0;
       decode_q <= '0;
     end else begin
-      block_q  <= next_block;
-      mask_q   <= K_W'(next_block) - K_W'(1);
-      size_q   <= next_size;
-      active_q <= next_active;
       decode_q <= next_decode;
     end
   end
 
-  assign block  = block_q;
-  assign base   = K_W'(lane) & ~mask_q;
-  assign offset = POS_W'(K_W'(lane) & mask_q);
-  assign size   = size_q;
-  assign active = active_q;
   assign decode = decode_q;
 
   function automatic logic [KIDX_W-1:0] next_index(input logic [KIDX_W-1:0] j);
