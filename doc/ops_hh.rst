@@ -238,6 +238,17 @@ step starts, which the schedule allows because the next product reads its
 rows from cycle 26 on. The job starts with four cycles that read row 0 of
 B. The output pulse follows the last write of T by one cycle.
 
+The update reads the trailing rows k + 1 to K − 1 one a cycle, and row t
+goes back to the store 15 cycles after its read, lanes t to K − 1 only.
+Row k + 1 is the next column and is not written back. Every later row t
+reads only lanes t to K − 1, the words it writes back, and its other lane
+banks are not enabled. Its lanes below t hold mirrors of earlier rows of
+the same update, which are not needed, and with i of 17 or more (K_MAX = 32
+builds only) row t + 15 would read entry (t, t + 15) in the cycle that row t
+writes it. The lane banks are register files, whose read word is not
+defined in that case, so no lane bank may be read at the word it is
+written in the same cycle.
+
 msv_reflstore keeps slot s at array words s × 2^REFL_ADDR_W and up, so the
 slot stride is a power of two and a slot address is the slot number above
 the word.

@@ -4,8 +4,10 @@ HH_FPU ?= rtl
 HH_CFLAGS := -O2 -ffp-contract=off
 # Flops and RAMs start from random values drawn from this seed
 HH_SEED ?= 1
+HH_JOBS ?= 4
 HH_RTL := rtl/msv_pkg.sv rtl/msv_sched_pkg.sv $(shell cat rtl/hh/files.f)
-HH_CHK := rtl/hh/msv_hh_chk.sv rtl/hh/msv_reflstore_chk.sv
+HH_CHK := rtl/hh/msv_hh_chk.sv rtl/hh/msv_hh_store_chk.sv rtl/hh/msv_reflstore_chk.sv \
+  rtl/common/msv_ram_chk.sv
 HH_MODEL_SRCS := $(addprefix dv/model/,msv_fp.c msv_model.c msv_model_ub.c msv_model_hh.c \
   msv_model_dc.c msv_model_back.c msv_dpi.c)
 HH_LINT_FILES := rtl/msv_lint_waivers.vlt dv/hh/hh_lint.vlt rtl/msv_pkg.sv rtl/msv_sched_pkg.sv \
@@ -26,7 +28,7 @@ hh-test: hh-test-k8 hh-test-k16 hh-test-k32
 # agreement with the transaction model
 hh-test-k8 hh-test-k16 hh-test-k32: hh-test-k%:
 	@mkdir -p $(HH_BUILD)/k$*
-	$(VERILATOR) --binary -j 4 --timing --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --binary -j $(HH_JOBS) --timing --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  +define+MSV_K_MAX=$* -CFLAGS "$(HH_CFLAGS) -I$(abspath dv/model)" +incdir+dv/model \
 	  --top-module tb_hh -Mdir $(HH_BUILD)/k$*/obj $(HH_RTL) $(HH_FP) $(HH_CHK) dv/hh/tb_hh.sv \

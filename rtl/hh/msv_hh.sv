@@ -256,6 +256,20 @@ module msv_hh
   row_token_t row_token_s2;
   assign row_token_s2 = rd_token_pipe[ROW_LAT];
 
+  // A later update row reads only the lanes it writes back. Its lanes below the row are
+  // the mirrored entries of earlier rows of the same update, and once a step is longer
+  // than the update's write latency one of them is written in the cycle it would be read.
+  logic [LANES-1:0] row_rd_lane_en;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      row_rd_lane_en[lane] = 1'b1;
+      if ((rd_token.kind == ROW_UPDATE) && !rd_token.first) begin
+        row_rd_lane_en[lane] = (lane_t'(lane) >= rd_token.row) && (K_W'(lane) < job_k);
+      end
+    end
+  end
+
   // Update results going back to the matrix
   logic                   row_wr_valid;
   lane_t                  row_wr_index;
@@ -273,6 +287,7 @@ module msv_hh
       .row_rd_valid    (rd_token.valid),
       .row_rd_bank     (job_bank_q),
       .row_rd_index    (rd_token.row),
+      .row_rd_lane_en  (row_rd_lane_en),
       .row_rd_data_s2  (row_rd_data_s2),
       .row_wr_valid    (row_wr_valid),
       .row_wr_bank     (job_bank_q),

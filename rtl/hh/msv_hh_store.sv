@@ -2,7 +2,8 @@
 // Entry (r, c) of the upper triangle lives in lane bank (r + c) mod LANES, so every
 // matrix row, mirrored half included, touches each lane bank exactly once. A row is
 // read through a rotate by the row index into lane order and written back through the
-// inverse rotate. Entries below the diagonal come out conjugated.
+// inverse rotate, each with its own lane enables. Entries below the diagonal come out
+// conjugated.
 module msv_hh_store
   import msv_pkg::*;
 (
@@ -19,6 +20,7 @@ module msv_hh_store
     input  logic                    row_rd_valid,
     input  logic                    row_rd_bank,
     input  logic       [KIDX_W-1:0] row_rd_index,
+    input  logic       [ LANES-1:0] row_rd_lane_en,
     output msv_cfp32_t [ LANES-1:0] row_rd_data_s2,
 
     // Row write from lane order
@@ -69,26 +71,31 @@ module msv_hh_store
   // Inverse rotate into bank order
   msv_cfp32_t [LANES-1:0] wr_bank_data;
   logic       [LANES-1:0] wr_bank_en;
+  logic       [LANES-1:0] rd_bank_en;
 
   always_comb begin
     for (int bank = 0; bank < LANES; bank++) begin
-      lane_t lane;
-      lane = lane_t'(bank) - row_wr_index;
-      wr_bank_data[bank] = row_wr_data[lane];
-      wr_bank_en[bank] = row_wr_valid && row_wr_lane_en[lane];
+      lane_t wr_lane;
+      lane_t rd_lane;
+      wr_lane = lane_t'(bank) - row_wr_index;
+      rd_lane = lane_t'(bank) - row_rd_index;
+      wr_bank_data[bank] = row_wr_data[wr_lane];
+      wr_bank_en[bank] = row_wr_valid && row_wr_lane_en[wr_lane];
+      rd_bank_en[bank] = row_rd_valid && row_rd_lane_en[rd_lane];
     end
   end
 
+  // Lane bank ports
+  logic       [JOB_BANKS-1:0][LANES-1:0] ram_wr_en;
+  word_t      [JOB_BANKS-1:0][LANES-1:0] ram_wr_addr;
+  msv_cfp32_t [JOB_BANKS-1:0][LANES-1:0] ram_wr_data;
+  logic       [JOB_BANKS-1:0][LANES-1:0] ram_rd_en;
+  word_t      [JOB_BANKS-1:0][LANES-1:0] ram_rd_addr;
   msv_cfp32_t [JOB_BANKS-1:0][LANES-1:0] ram_rd_data;
 
   for (genvar buffer = 0; buffer < JOB_BANKS; buffer++) begin : g_job_bank
     for (genvar bank = 0; bank < LANES; bank++) begin : g_lane_bank
-      logic       ram_wr_en;
-      word_t      ram_wr_addr;
-      msv_cfp32_t ram_wr_data;
-      logic       ram_rd_en;
-      word_t      ram_rd_addr;
-      logic       gram_hit;
+      logic gram_hit;
 
       assign gram_hit = gram_hh_wr_valid && (gram_hh_wr_bank == buffer[0]) &&
           (gram_lane_bank == lane_t'(bank));
@@ -96,18 +103,18 @@ module msv_hh_store
       // Gram and stage writes never meet in one job bank
       always_comb begin
         if (gram_hit) begin
-          ram_wr_en   = 1'b1;
-          ram_wr_addr = gram_word;
-          ram_wr_data = gram_hh_wr_data;
+          ram_wr_en[buffer][bank]   = 1'b1;
+          ram_wr_addr[buffer][bank] = gram_word;
+          ram_wr_data[buffer][bank] = gram_hh_wr_data;
         end else begin
-          ram_wr_en   = wr_bank_en[bank] && (row_wr_bank == buffer[0]);
-          ram_wr_addr = bank_word(lane_t'(bank), row_wr_index);
-          ram_wr_data = wr_bank_data[bank];
+          ram_wr_en[buffer][bank]   = wr_bank_en[bank] && (row_wr_bank == buffer[0]);
+          ram_wr_addr[buffer][bank] = bank_word(lane_t'(bank), row_wr_index);
+          ram_wr_data[buffer][bank] = wr_bank_data[bank];
         end
       end
 
-      assign ram_rd_en   = row_rd_valid && (row_rd_bank == buffer[0]);
-      assign ram_rd_addr = bank_word(lane_t'(bank), row_rd_index);
+      assign ram_rd_en[buffer][bank]   = rd_bank_en[bank] && (row_rd_bank == buffer[0]);
+      assign ram_rd_addr[buffer][bank] = bank_word(lane_t'(bank), row_rd_index);
 
       // Every lane bank is a register-file macro although it is small, because the 64 banks
       // hold 70 kbit at K_MAX 32 and would otherwise be about 430,000 flop-array cells.
@@ -117,11 +124,11 @@ module msv_hh_store
           .FLOP_MAX_BITS(0)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (ram_wr_en),
-          .wr_addr(ram_wr_addr),
-          .wr_data(ram_wr_data),
-          .rd_en  (ram_rd_en),
-          .rd_addr(ram_rd_addr),
+          .wr_en  (ram_wr_en[buffer][bank]),
+          .wr_addr(ram_wr_addr[buffer][bank]),
+          .wr_data(ram_wr_data[buffer][bank]),
+          .rd_en  (ram_rd_en[buffer][bank]),
+          .rd_addr(ram_rd_addr[buffer][bank]),
           .rd_data(ram_rd_data[buffer][bank])
       );
     end
