@@ -101,6 +101,16 @@ module tb_hh;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // The checkers without a reset start after the first edge under reset. A flop with an
+  // asynchronous reset that starts from a random value takes the reset only at an edge in
+  // simulation, and rst_n is low from time zero, so the state sampled at that edge is random.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // Checks
   int unsigned passed;
   int unsigned failed;
@@ -282,12 +292,21 @@ module tb_hh;
     end
   end
 
+  // The outputs are watched from the first edge under reset on, because the random state
+  // before it can show a write at the falling edge of time zero
+  bit monitor_on = 1'b0;
+
+  initial begin
+    @(posedge clk);
+    monitor_on = 1'b1;
+  end
+
   always @(negedge clk) begin
     cycle <= cycle + 1;
     if (in_reset) begin
       check(!hh_dc_wr_valid && !hh_refl_wr_valid && !hh_dc_start, "output during reset");
     end
-    if (hh_dc_wr_valid) begin
+    if (monitor_on && hh_dc_wr_valid) begin
       seen_t_writes++;
       check(hh_dc_wr_bank == current_job[0], $sformatf("job %0d T write bank", current_job));
       if (hh_dc_wr_offdiag) begin
@@ -302,7 +321,7 @@ module tb_hh;
         seen_d_set[hh_dc_wr_index] = 1'b1;
       end
     end
-    if (hh_refl_wr_valid) begin
+    if (monitor_on && hh_refl_wr_valid) begin
       check(hh_refl_wr_slot == current_job[1:0], $sformatf("job %0d reflector slot", current_job));
       seen_slot[hh_refl_wr_addr] = hh_refl_wr_data;
       seen_written[hh_refl_wr_addr] = 1'b1;
