@@ -371,10 +371,12 @@ module tb_cmd;
   longint unsigned exp_b_tb[$];
   // Exports fall due no earlier than this timebase when it is not zero
   longint unsigned exp_due_tb = 0;
+  // Holds export requests off while set
+  bit exp_ready_hold = 1'b0;
 
   always @(posedge clk) begin
     dma_cmd_exp_rsp_valid <= 1'b0;
-    dma_cmd_exp_req_ready <= rst_n && ($urandom_range(3) != 0);
+    dma_cmd_exp_req_ready <= rst_n && !exp_ready_hold && ($urandom_range(3) != 0);
     if (cmd_dma_exp_req_valid && dma_cmd_exp_req_ready) begin
       exp_pending_t p;
       p.due = cyc + longint'(exp_latency);

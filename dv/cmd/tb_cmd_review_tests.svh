@@ -519,6 +519,226 @@
     end
   endtask
 
+  // Reservation end F of a Gram export on the timebase when no jump came before it
+  function automatic longint unsigned review_gram_end(input job_desc_t d, input longint unsigned r,
+                                                      input longint unsigned write_allow);
+    return r + longint'(lat_gram(d.m, d.k)) + REVIEW_BURST_DRAIN * job_bursts(d, EXPORT_GRAM)
+        + write_allow;
+  endfunction
+
+  task automatic review_expect_overrun(input msv_record_t rec, input longint unsigned end_time,
+                                       input string name);
+    check(rec.flags[FLAG_WRITE_OVERRUN] && !rec.flags[FLAG_WRITE_BUS_ERROR] &&
+          !rec.flags[FLAG_DEADLINE_MISS], $sformatf("%s: flags %b", name, rec.flags));
+    check(rec.wb_time == end_time, $sformatf(
+          "%s: wb_time %0d expected %0d", name, rec.wb_time, end_time));
+  endtask
+
+  // msv_dma takes the Gram request only after its reservation end F, and a timebase jump in
+  // F + 2 comes before the abort. The export ends at F with the timebase of F. WRITE_ALLOW is
+  // raised by the job's latency so that stage 5 finishes before F.
+  task automatic test_stop_late_accept(input longint signed size);
+    job_desc_t d;
+    msv_record_t rec;
+    longint unsigned r;
+    longint unsigned allow;
+    longint unsigned reservation_end;
+    string name;
+    name = $sformatf("stop end, late accept, jump %0d", size);
+    run_one(name);
+    ring_setup(0);
+    review_stop_aborted = 1'b1;
+    exp_hold = 1'b1;
+    d = review_job(790, 16, 4, 1, 4'b1000);
+    r = timebase + 3000;
+    d.release_time = r;
+    allow = REVIEW_WRITE_ALLOW + total_lat(d);
+    wr(R_WRITE_ALLOW, 32'(allow));
+    reservation_end = review_gram_end(d, r, allow);
+    check(r + total_lat(d) < reservation_end, {name, ": stage 5 finishes before F"});
+    exp_ready_hold = 1'b1;
+    post(0, d);
+    wait (cmd_dma_exp_req_valid);
+    review_jump_at(reservation_end + 2, size);
+    check(cmd_dma_exp_req_valid && exp_log.size() == 0 && abort_log.size() == 0, {
+          name, ": request still offered at the jump"});
+    wait_cycles(5);
+    exp_ready_hold = 1'b0;
+    take_record(rec, 40000);
+    check(exp_log.size() == 1 && abort_log.size() == 1, {name, ": request taken and stopped"});
+    expect_ran(rec, d, 0, r, name);
+    review_expect_overrun(rec, reservation_end, name);
+    exp_hold = 1'b0;
+    review_stop_aborted = 1'b0;
+  endtask
+
+  // Gram exports of two jobs on banks 0 and 1 whose reservations end in the same cycle F, set
+  // by the WRITE_ALLOW each job reads. Bank 0 takes the abort in F, so the abort of bank 1
+  // waits for F + 1, the cycle of a timebase jump. Both exports end at F with the timebase of F.
+  // With answered set, bank 1 is not held, and its last write response arrives at F - 2, which
+  // reaches the reservation in F + 1. That export carries WRITE_OVERRUN and ends at F as well.
+  // Both allowances include the job's latency, so stage 5 finishes before F.
+  task automatic test_stop_queued(input longint signed size, input bit answered);
+    job_desc_t d[2];
+    msv_record_t rec;
+    longint unsigned r[2];
+    longint unsigned allow[2];
+    longint unsigned reservation_end;
+    longint unsigned gap;
+    string name;
+    name = $sformatf("stop end, queued abort, %s, jump %0d", answered ? "answered" : "held", size);
+    run_one(name);
+    ring_setup(0);
+    review_stop_aborted = 1'b1;
+    exp_hold = 1'b1;
+    for (int i = 0; i < 2; i++) d[i] = review_job(791 + i, 16, 4, 1, 4'b1000);
+    gap = total_lat(d[0]) + 100;
+    r[0] = timebase + 3000;
+    r[1] = r[0] + gap;
+    allow[1] = REVIEW_WRITE_ALLOW + total_lat(d[1]);
+    allow[0] = allow[1] + gap;
+    reservation_end = review_gram_end(d[0], r[0], allow[0]);
+    check(reservation_end == review_gram_end(d[1], r[1], allow[1]), {name, ": one reservation end"});
+    check(r[1] + total_lat(d[1]) < reservation_end, {name, ": stage 5 finishes before F"});
+    if (answered) exp_due_tb = reservation_end - 2;
+    for (int i = 0; i < 2; i++) begin
+      d[i].release_time = r[i];
+      wr(R_WRITE_ALLOW, 32'(allow[i]));
+      post(0, d[i]);
+      wait (pf_log.size() == i + 1);
+    end
+    wr(R_WRITE_ALLOW, 32'(REVIEW_WRITE_ALLOW));
+    wait (exp_log.size() == 1);
+    exp_hold = !answered;
+    if (size != 0) review_jump_at(reservation_end + 1, size);
+    for (int i = 0; i < 2; i++) begin
+      string job_name;
+      job_name = $sformatf("%s, bank %0d", name, i);
+      take_record(rec, 40000);
+      expect_ran(rec, d[i], 0, r[i], job_name);
+      review_expect_overrun(rec, reservation_end, job_name);
+    end
+    check(abort_log.size() >= 1 && abort_log[0].bank == 1'b0 && abort_log_tb[0] == reservation_end,
+          {name, ": bank 0 stopped in F"});
+    if (answered) begin
+      check(exp_b_tb.size() == 2 && exp_b_tb[0] == reservation_end - 2, {
+            name, ": bank 1 write response at F - 2"});
+    end else begin
+      check(abort_log.size() == 2 && abort_log[1].bank == 1'b1 &&
+            abort_log_tb[1] == longint'(reservation_end + 1) + size, {
+            name, ": bank 1 stopped in F + 1"});
+    end
+    exp_due_tb = 0;
+    exp_hold = 1'b0;
+    review_stop_aborted = 1'b0;
+  endtask
+
+  // WRITE_ALLOW 0xFFFF_FF00 with a Gram export of three bursts gives D = 336 + 0xFFFF_FF00,
+  // above 2^32, which a 32-bit sum would wrap to 80. The next job on the bank is rejected with
+  // a release after the wrapped end and with one a cycle before the full end F, and is
+  // admitted with R = F. That job would start 2^32 cycles later, so its prefetch shows the
+  // admission.
+  localparam longint unsigned REVIEW_HUGE_ALLOW = 64'hFFFF_FF00;
+  localparam longint unsigned REVIEW_WIDEST_WINDOW = 64'hFFFF_FFFF;
+
+  task automatic test_huge_allow();
+    job_desc_t first;
+    job_desc_t other;
+    job_desc_t next[3];
+    msv_record_t rec;
+    longint unsigned full_end;
+    longint unsigned wrapped_end;
+    longint unsigned drain_bound;
+    int records;
+    ring_setup(0);
+    first = review_job(795, 32, 18, 1, 4'b1000);
+    first.release_time = timebase + 3000;
+    check(job_bursts(first, EXPORT_GRAM) == 3, "huge allow: three Gram bursts");
+    drain_bound = REVIEW_BURST_DRAIN * job_bursts(first, EXPORT_GRAM) + REVIEW_HUGE_ALLOW;
+    full_end = first.release_time + longint'(lat_gram(first.m, first.k)) + drain_bound;
+    wrapped_end = first.release_time + longint'(lat_gram(first.m, first.k)) +
+        (drain_bound & 64'hFFFF_FFFF);
+    check(drain_bound > (64'd1 << 32) && (drain_bound & 64'hFFFF_FFFF) == 80, {
+          "huge allow: D above 2^32"});
+
+    // First job on bank 0, then one on bank 1
+    wr(R_WRITE_ALLOW, 32'(REVIEW_HUGE_ALLOW));
+    post(0, first);
+    wait (pf_log.size() == 1);
+    wr(R_WRITE_ALLOW, 32'(REVIEW_WRITE_ALLOW));
+    other = review_job(796, 16, 4, 1, 4'b1000);
+    other.release_time = first.release_time + total_lat(first) + 100;
+    post(0, other);
+    take_record(rec, 40000);
+    expect_ran(rec, first, 0, first.release_time, "huge allow: first job");
+    check(rec.flags == 4'd0, $sformatf("huge allow: first job flags %b", rec.flags));
+    take_record(rec, 40000);
+    expect_ran(rec, other, 0, other.release_time, "huge allow: bank 1 job");
+
+    // Jobs on bank 0 again
+    wr(R_ADMIT_WINDOW, 32'(REVIEW_WIDEST_WINDOW));
+    for (int i = 0; i < 3; i++) next[i] = review_job(797 + i, 16, 4, 1, 4'b1000);
+    next[0].release_time = timebase + 3000;
+    next[1].release_time = full_end - 1;
+    next[2].release_time = full_end;
+    check(next[0].release_time > wrapped_end && full_end - timebase < REVIEW_WIDEST_WINDOW, {
+          "huge allow: releases after the wrapped end and inside the window"});
+    for (int i = 0; i < 2; i++) begin
+      string name;
+      name = $sformatf("huge allow: release F - %0d", full_end - next[i].release_time);
+      post(0, next[i]);
+      take_record(rec, 40000);
+      expect_not_run(rec, next[i], 0, OUTCOME_RELEASE_CONFLICT, name);
+      check(rec.release_time == next[i].release_time, {name, ": release_time"});
+    end
+    records = rec_log.size();
+    post(0, next[2]);
+    wait_cycles(3000);
+    check(pf_log.size() == 3 && pf_log[2].in_addr == next[2].in_addr, $sformatf(
+          "huge allow: release F admitted, %0d prefetches", pf_log.size()));
+    check(rec_log.size() == records, "huge allow: release F waits for its start");
+    wr(R_ADMIT_WINDOW, 32'(REVIEW_WINDOW));
+  endtask
+
+  // A WRITE_ALLOW write in one cycle around the admission check of a window head, which is
+  // selected when the timebase equals e + 1 (e = R - ADMIT_WINDOW) and checked at e + 7. The job
+  // reads WRITE_ALLOW in the cycle after its selection, so it takes a write whose access phase
+  // is at e + 1 or earlier.
+  localparam longint unsigned REVIEW_WINDOW_SELECT = 1;
+
+  task automatic test_write_allow_check(input int offset);
+    job_desc_t d;
+    msv_record_t rec;
+    longint unsigned r;
+    longint unsigned entry;
+    longint unsigned allow;
+    longint unsigned end_time;
+    string name;
+    name = $sformatf("write allow at check, e + %0d", offset);
+    run_one(name);
+    ring_setup(0);
+    review_stop_aborted = 1'b1;
+    exp_hold = 1'b1;
+    d = review_job(800 + offset, 16, 4, 1, 4'b1000);
+    r = timebase + REVIEW_WINDOW + 1000;
+    d.release_time = r;
+    entry = r - REVIEW_WINDOW;
+    post(0, d);
+    wait (desc_rsp_tb.size() == 1);
+    check(timebase + 10 < entry, {name, ": head landed before the window entry"});
+    review_write_at(R_WRITE_ALLOW, 1000, entry + longint'(offset));
+    allow = (offset <= int'(REVIEW_WINDOW_SELECT)) ? 1000 : REVIEW_WRITE_ALLOW;
+    end_time = review_gram_end(d, r, allow);
+    take_record(rec, 40000);
+    check(abort_log.size() == 1 && abort_log_tb[0] == end_time, $sformatf(
+          "%s: export stopped at %0d expected %0d", name, (abort_log.size() == 1) ?
+          abort_log_tb[0] : 0, end_time));
+    expect_ran(rec, d, 0, r, name);
+    review_expect_overrun(rec, end_time, name);
+    exp_hold = 1'b0;
+    review_stop_aborted = 1'b0;
+  endtask
+
   task automatic run_review();
     if (chosen("wb jump")) begin
       run_one("wb jump, stop first");
@@ -556,5 +776,19 @@
     if (chosen("jump at check")) begin
       test_jump_at_check(-100);
       test_jump_at_check(7500);
+    end
+    if (chosen("stop end")) begin
+      test_stop_late_accept(5000);
+      test_stop_late_accept(-5000);
+      test_stop_queued(5000, 1'b0);
+      test_stop_queued(-5000, 1'b0);
+      test_stop_queued(0, 1'b1);
+    end
+    if (chosen("huge allow")) begin
+      run_one("huge allow");
+      test_huge_allow();
+    end
+    if (chosen("write allow at check")) begin
+      for (int offset = 0; offset <= 8; offset++) test_write_allow_check(offset);
     end
   endtask

@@ -148,6 +148,7 @@
     exp_b_cyc.delete();
     exp_b_tb.delete();
     exp_due_tb = 0;
+    exp_ready_hold = 0;
     rec_q.delete();
     rec_log.delete();
     rec_rsp_count = 0;

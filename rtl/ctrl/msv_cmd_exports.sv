@@ -1,7 +1,9 @@
 // Export requests and bank reservations of the job table, with the write-back time of each job.
 // A producer pulse sets a pending request on its tracker (export kind and bank), and the
 // requests go to msv_dma one at a time. Each tracker holds its bank until the export answers
-// or the reservation end passes, when the export is aborted or, if never sent, dropped.
+// or the reservation end passes, when the export is aborted or, if never sent, dropped. An
+// export still open at its reservation end is flagged and ends there in that cycle, even when
+// its abort has to wait for a later cycle.
 module msv_cmd_exports
   import msv_pkg::*;
   import msv_ctrl_pkg::*;
@@ -49,15 +51,7 @@ module msv_cmd_exports
   // An export response reaches us 3 cycles after the B handshake of its last burst (the done
   // flop in msv_dma_wr, then the in-flight count and the response flop in msv_dma_wsched).
   // wb_time takes the timebase from that many cycles back, which stays exact across a jump.
-  // A stopped export has no such response and ends at its reservation end instead.
   localparam int unsigned EXP_RSP_DELAY = 3;
-
-  // Candidate ends of a job in one cycle, in the order they are taken
-  localparam int unsigned END_HELD = 0;
-  localparam int unsigned END_RSP = 1;
-  localparam int unsigned END_STOP = 2;
-  localparam int unsigned END_COUNT = END_STOP + KINDS;
-  localparam int unsigned END_W = $clog2(END_COUNT);
 
   logic [TRACKERS-1:0] pend_q;
   logic [TRACKERS-1:0][SLOT_W-1:0] pend_slot_q;
@@ -78,25 +72,21 @@ module msv_cmd_exports
   logic exp_pick_valid;
   logic [TRACKERS-1:0] track_responded;
   logic [TRACKERS-1:0] track_expired;
+  logic [TRACKERS-1:0] track_late_q;
+  logic [TRACKERS-1:0] track_end_reached;
   logic [TRACKERS-1:0] track_drop;
   logic [TRACKERS-1:0] track_stop;
   logic abort_fire;
   logic [TRACKER_W-1:0] abort_index;
-  logic [TRACKERS-1:0][CYCLE_W-1:0] track_end_time;
   logic [EXP_RSP_DELAY-1:0][CYCLE_W-1:0] timebase_history_q;
   logic [JOB_SLOTS-1:0] wb_seen_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_cycle_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_time_q;
   logic [CYCLE_W-1:0] rsp_cycle;
   logic [JOB_SLOTS-1:0] end_seen;
-  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] end_cycle;
-  logic [JOB_SLOTS-1:0][CYCLE_W-1:0] end_time;
-  logic rsp_after_now;
-  logic [TRACKERS-1:0] stop_after_now;
-  logic [TRACKERS-1:0] stop_after_rsp;
-  logic [TRACKERS-1:0][TRACKERS-1:0] stop_after_stop;
+  logic [JOB_SLOTS-1:0] end_now;
+  logic [JOB_SLOTS-1:0] end_rsp;
   logic [JOB_SLOTS-1:0] rsp_after_held;
-  logic [JOB_SLOTS-1:0][KINDS-1:0] stop_after_held;
 
   function automatic logic [TRACKER_W-1:0] tracker(input msv_export_e kind, input logic bank);
     return TRACKER_W'({kind, bank});
@@ -130,6 +120,7 @@ module msv_cmd_exports
       track_responded[i] = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == track_slot_q[i]) &&
           (tracker(dma_cmd_exp_rsp.kind, jobs_exports_bank[dma_cmd_exp_rsp.slot]) == TRACKER_W'(i));
       track_expired[i] = track_q[i] && cycle_ge(time_now, track_end_q[i]) && !track_responded[i];
+      track_end_reached[i] = track_expired[i] && !track_late_q[i];
       track_drop[i] = track_expired[i] && pend_q[i] && !(exp_valid_q && (exp_index_q == TRACKER_W'(i)));
     end
     abort_fire  = 1'b0;
@@ -142,13 +133,6 @@ module msv_cmd_exports
     end
     for (int i = 0; i < TRACKERS; i++) begin
       track_stop[i] = track_drop[i] || (abort_fire && (abort_index == TRACKER_W'(i)));
-    end
-  end
-
-  // Reservation ends on the timebase, for the wb_time of a stopped export
-  always_comb begin
-    for (int i = 0; i < TRACKERS; i++) begin
-      track_end_time[i] = track_end_q[i] + (timebase - time_now);
     end
   end
 
@@ -179,6 +163,7 @@ module msv_cmd_exports
       pend_slot_q <= '0;
       track_q <= '0;
       track_slot_q <= '0;
+      track_late_q <= '0;
     end else begin
       if (exp_load) begin
         exp_valid_q <= 1'b1;
@@ -196,9 +181,11 @@ module msv_cmd_exports
           pend_slot_q[i] <= pend_set_slot[i];
           track_q[i] <= 1'b1;
           track_slot_q[i] <= pend_set_slot[i];
+          track_late_q[i] <= 1'b0;
         end else begin
           if (accepted || track_drop[i]) pend_q[i] <= 1'b0;
           if (responded || track_stop[i]) track_q[i] <= 1'b0;
+          if (track_end_reached[i]) track_late_q[i] <= 1'b1;
         end
       end
     end
@@ -256,7 +243,9 @@ module msv_cmd_exports
       exports_jobs_bus_error[s] = rsp_here && dma_cmd_exp_rsp.bus_error;
       exports_jobs_overrun[s]   = rsp_here && dma_cmd_exp_rsp.overrun;
       for (int i = 0; i < TRACKERS; i++) begin
-        if (track_stop[i] && (track_slot_q[i] == SLOT_W'(s))) exports_jobs_overrun[s] = 1'b1;
+        if (track_end_reached[i] && (track_slot_q[i] == SLOT_W'(s))) begin
+          exports_jobs_overrun[s] = 1'b1;
+        end
       end
     end
   end
@@ -266,83 +255,30 @@ module msv_cmd_exports
     timebase_history_q <= {timebase_history_q[EXP_RSP_DELAY-2:0], timebase};
   end
 
-  // Latest export end of each job. Ends are ordered on the internal counter and keep the
-  // timebase of their own cycle, because a backward timebase jump between two ends would make
-  // the earlier one look later by its timebase value.
+  // Latest export end of each job. A reservation end or a finish is taken in its own cycle,
+  // which is never earlier than an end held so far. A write response is three cycles old, so
+  // it is taken only when it is not earlier than the held end, compared on the internal
+  // counter because a backward timebase jump between the two would reverse their timebases.
   assign rsp_cycle = time_now - CYCLE_W'(EXP_RSP_DELAY);
 
-  // Order of the candidate ends, compared in parallel
-  always_comb begin
-    rsp_after_now   = cycle_ge(rsp_cycle, time_now);
-    stop_after_stop = '0;
-    for (int i = 0; i < TRACKERS; i++) begin
-      stop_after_now[i] = cycle_ge(track_end_q[i], time_now);
-      stop_after_rsp[i] = cycle_ge(track_end_q[i], rsp_cycle);
-      for (int j = 0; j < TRACKERS; j++) begin
-        if ((j < i) && (j % 2 == i % 2)) begin
-          stop_after_stop[i][j] = cycle_ge(track_end_q[i], track_end_q[j]);
-        end
-      end
-    end
-    for (int s = 0; s < JOB_SLOTS; s++) begin
-      rsp_after_held[s] = cycle_ge(rsp_cycle, wb_cycle_q[s]);
-      for (int k = 0; k < KINDS; k++) begin
-        stop_after_held[s][k] =
-            cycle_ge(track_end_q[tracker(msv_export_e'(k), jobs_exports_bank[s])], wb_cycle_q[s]);
-      end
-    end
-  end
-
-  // The ends of one cycle are taken in a fixed order, each when it is not earlier than the one
-  // held so far. We track which end is held and look its order up in the compares above.
   always_comb begin
     for (int s = 0; s < JOB_SLOTS; s++) begin
       logic finish;
-      logic [END_W-1:0] held;
-      logic [END_COUNT-1:0][END_COUNT-1:0] after;
-      logic [END_COUNT-1:0] take;
-      logic [END_COUNT-1:0][CYCLE_W-1:0] cycle;
-      logic [END_COUNT-1:0][CYCLE_W-1:0] time_value;
+      logic stop;
 
       // Finish of a job without exports
       finish = ub_cmd_done && (ub_cmd_job.slot == SLOT_W'(s)) && (jobs_exports_need[s] == '0);
 
-      // Last write response, three cycles back, then the reservation end of a stopped export
-      take = '0;
-      cycle = '0;
-      time_value = '0;
-      after = '0;
-      cycle[END_HELD] = finish ? time_now : wb_cycle_q[s];
-      time_value[END_HELD] = finish ? timebase : wb_time_q[s];
-      take[END_RSP] = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == SLOT_W'(s))
-          && !dma_cmd_exp_rsp.stopped;
-      cycle[END_RSP] = rsp_cycle;
-      time_value[END_RSP] = timebase_history_q[EXP_RSP_DELAY-1];
-      after[END_RSP][END_HELD] = finish ? rsp_after_now : rsp_after_held[s];
-      for (int k = 0; k < KINDS; k++) begin
-        logic [TRACKER_W-1:0] t;
-        t = tracker(msv_export_e'(k), jobs_exports_bank[s]);
-        take[END_STOP+k] = track_stop[t] && (track_slot_q[t] == SLOT_W'(s));
-        cycle[END_STOP+k] = track_end_q[t];
-        time_value[END_STOP+k] = track_end_time[t];
-        after[END_STOP+k][END_HELD] = finish ? stop_after_now[t] : stop_after_held[s][k];
-        after[END_STOP+k][END_RSP] = stop_after_rsp[t];
-        for (int j = 0; j < k; j++) begin
-          after[END_STOP+k][END_STOP+j] =
-              stop_after_stop[t][tracker(msv_export_e'(j), jobs_exports_bank[s])];
-        end
+      stop   = 1'b0;
+      for (int i = 0; i < TRACKERS; i++) begin
+        if (track_end_reached[i] && (track_slot_q[i] == SLOT_W'(s))) stop = 1'b1;
       end
 
-      end_seen[s] = wb_seen_q[s] || finish;
-      held = END_W'(END_HELD);
-      for (int e = END_RSP; e < END_COUNT; e++) begin
-        if (take[e] && (!end_seen[s] || after[e][held])) begin
-          end_seen[s] = 1'b1;
-          held = END_W'(e);
-        end
-      end
-      end_cycle[s] = cycle[held];
-      end_time[s]  = time_value[held];
+      rsp_after_held[s] = cycle_ge(rsp_cycle, wb_cycle_q[s]);
+      end_now[s] = finish || stop;
+      end_rsp[s] = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == SLOT_W'(s))
+          && !dma_cmd_exp_rsp.stopped && (!wb_seen_q[s] || rsp_after_held[s]) && !end_now[s];
+      end_seen[s] = wb_seen_q[s] || end_now[s] || end_rsp[s];
     end
   end
 
@@ -364,9 +300,12 @@ module msv_cmd_exports
     for (int s = 0; s < JOB_SLOTS; s++) begin
       if (jobs_exports_alloc && (jobs_exports_alloc_slot == SLOT_W'(s))) begin
         wb_time_q[s] <= '0;
-      end else if (end_seen[s]) begin
-        wb_cycle_q[s] <= end_cycle[s];
-        wb_time_q[s]  <= end_time[s];
+      end else if (end_now[s]) begin
+        wb_cycle_q[s] <= time_now;
+        wb_time_q[s]  <= timebase;
+      end else if (end_rsp[s]) begin
+        wb_cycle_q[s] <= rsp_cycle;
+        wb_time_q[s]  <= timebase_history_q[EXP_RSP_DELAY-1];
       end
     end
   end
