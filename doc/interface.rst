@@ -607,6 +607,13 @@ Admission
     takes a sequence number, so a rejected head changes neither the bank
     nor the engine of the next job.
 
+  The check begins in the cycle after the selection, and the job reads
+  PREFETCH_ALLOW and WRITE_ALLOW in that cycle. A register write whose
+  access phase is in the selection cycle or earlier is therefore used by
+  the job, and a later one is not. For a head selected when the timebase
+  equals R − ADMIT_WINDOW + 1, the last write it uses is the one in that
+  cycle.
+
   Every bound is inclusive. A stage, engine or export bank reserved up to
   cycle F can start its next job in cycle F, and a granule freed in cycle
   F can be prefetched into by a job with R − PREFETCH_ALLOW = F.
