@@ -9,7 +9,8 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-BUILD = HERE.parents[1] / "build" / "cmd" / "formal"
+# Under the build folder of make cmd-formal, or build/cmd when run alone
+BUILD = HERE.parents[1] / os.environ.get("CMD_BUILD", "build/cmd") / "formal"
 
 # Longest first, so two workers finish together
 JOBS = [
