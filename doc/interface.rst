@@ -654,11 +654,37 @@ a large one. The order of the requesters in the round is free. The data
 of a burst follows its address one beat a cycle while ``axi_wready`` is
 high. The next burst is granted while the one ahead of it sends its last
 beat, so W has no idle cycle between bursts and a burst never waits for
-two bursts of one other requester. At most 32 write bursts are outstanding
-(address issued and response not yet arrived). The drain bound assumes
-that this limit never holds the port up. It can when write responses are
-slow and the bursts in the port are short, as listed in Known issues
-(``make dma-share`` measures it).
+two bursts of one other requester. With ``axi_awready`` and
+``axi_wready`` high, a requester's burst therefore sends its last beat at
+most 100 cycles after the requester joins the round (five 16-beat bursts
+of other banks, a two-beat record and its own 16 beats, plus two cycles
+through the data path). That is one turn of the drain bound.
+
+At most 32 write bursts are outstanding (address issued and response not
+yet arrived), in fixed shares: each export bank may hold five and the
+records two. A requester whose whole share is outstanding leaves the round
+and joins it again two cycles after the response of its oldest burst.
+Responses still return in issue order, but a bank waits only for its own
+responses and never for the bursts that other banks have outstanding. We
+take the response latency R of a burst from the handshake of its last beat
+to the handshake of its response.
+
+The drain bound holds when every write response arrives within
+WRITE_ALLOW and within 448 cycles (four turns) of its last beat. Burst j
+of an export then sends its last beat no later than 112 × j cycles after
+the export's request. Each of the first five bursts takes at most one
+turn. Burst j > 5 joins the round at most 448 + 2 cycles after burst
+j − 5 ended, and one turn later it has ended within 112 × j cycles, so the
+last response of an export of N bursts arrives within 112 × N +
+WRITE_ALLOW. Because WRITE_ALLOW resets to 256, memory that answers within
+WRITE_ALLOW never causes WRITE_OVERRUN unless WRITE_ALLOW is set above
+448. Slower responses (R > 448) make every fifth burst wait up to R − 448
+cycles longer, so an export of N bursts can end up to ⌊(N − 1)/5⌋ ×
+(R − 448) cycles after its reservation and then carries WRITE_OVERRUN. For
+example, a U export of 64 bursts with responses after 560 cycles can end
+up to 12 × 112 = 1,344 cycles late. Exports of at most five bursts never
+wait for a share. ``make dma-share`` measures the waits and export spans
+for response latencies of 11 to 401 cycles.
 
 The reservation end F is the cycle in which the next job's producer may
 start on the bank, D cycles after the producer's finish on the internal
