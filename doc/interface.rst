@@ -680,11 +680,11 @@ WRITE_ALLOW. Because WRITE_ALLOW resets to 256, memory that answers within
 WRITE_ALLOW never causes WRITE_OVERRUN unless WRITE_ALLOW is set above
 448. Slower responses (R > 448) make every fifth burst wait up to R − 448
 cycles longer, so an export of N bursts can end up to ⌊(N − 1)/5⌋ ×
-(R − 448) cycles after its reservation and then carries WRITE_OVERRUN. For
-example, a U export of 64 bursts with responses after 560 cycles can end
-up to 12 × 112 = 1,344 cycles late. Exports of at most five bursts never
-wait for a share. ``make dma-share`` measures the waits and export spans
-for response latencies of 11 to 401 cycles.
+(R − 448) cycles after the end that the drain bound gives it, and it then
+carries WRITE_OVERRUN. For example, a U export of 64 bursts with responses
+after 560 cycles can end up to 12 × 112 = 1,344 cycles late. ``make
+dma-share`` measures the waits and export spans for response latencies of
+11 to 401 cycles.
 
 The reservation end F is the cycle in which the next job's producer may
 start on the bank, D cycles after the producer's finish on the internal
