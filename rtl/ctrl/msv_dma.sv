@@ -229,7 +229,8 @@ module msv_dma
       .wr_wsched_record_sent  (wr_wsched_record_sent),
       .wr_wsched_done_valid   (wr_wsched_done_valid),
       .wr_wsched_done_entry   (wr_wsched_done_entry),
-      .wr_wsched_done_error   (wr_wsched_done_error)
+      .wr_wsched_done_error   (wr_wsched_done_error),
+      .wr_wsched_record_done  (dma_cmd_rec_rsp_valid)
   );
 
   // Write side

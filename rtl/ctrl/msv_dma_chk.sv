@@ -68,6 +68,14 @@ module msv_dma_chk
     input msv_export_e                     dma_xbuf_rd_kind,
     input logic                            dma_xbuf_rd_bank,
 
+    // Tracker shares
+    input logic [      WR_SHARE_W-1:0] bank_inflight        [   WR_BANKS],
+    input logic [      WR_SHARE_W-1:0] record_inflight,
+    input logic [WR_OUTSTANDING_W-1:0] entry_inflight       [EXP_ENTRIES],
+    input logic [WR_OUTSTANDING_W-1:0] btrack_count,
+    input logic                        wr_wsched_done_valid,
+    input logic                        wr_wsched_record_done,
+
     input logic       dma_cmd_rd_buserr_valid,
     input logic [1:0] dma_cmd_rd_buserr_resp,
     input logic       dma_cmd_wr_buserr_valid,
@@ -207,6 +215,53 @@ module msv_dma_chk
     assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_queued[e]) <= WQ_BURSTS_MAX)
     else $error("%m: entry %0d burst count wrapped", e);
   end
+
+  // Tracker shares. A burst holds its requester's share from its grant until its response has
+  // been passed back to the scheduler, one cycle after it left the tracker, so the shares in use
+  // are the tracker entries plus the responses on their way.
+  logic [WR_OUTSTANDING_W-1:0] shares_used;
+  logic [WR_OUTSTANDING_W-1:0] bank_entries[WR_BANKS];
+
+  always_comb begin
+    shares_used = WR_OUTSTANDING_W'(record_inflight);
+    for (int b = 0; b < WR_BANKS; b++) begin
+      shares_used = shares_used + WR_OUTSTANDING_W'(bank_inflight[b]);
+      bank_entries[b] = '0;
+      for (int e = 0; e < EXP_ENTRIES; e++) begin
+        if (entry_valid[e] && (wr_bank(entry_kind[e], entry_bank[e]) == WR_BANK_W'(b))) begin
+          bank_entries[b] = bank_entries[b] + entry_inflight[e];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < WR_BANKS; b++) begin : g_bank_share
+    a_bank_share :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(bank_inflight[b]) <= WR_BANK_SHARE)
+    else $error("%m: export bank %0d holds %0d write bursts", b, bank_inflight[b]);
+
+    a_bank_entries :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        WR_OUTSTANDING_W'(bank_inflight[b]) == bank_entries[b])
+    else
+      $error(
+          "%m: export bank %0d counts %0d write bursts, its entries %0d",
+          b,
+          bank_inflight[b],
+          bank_entries[b]
+      );
+  end
+
+  a_record_share :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(record_inflight) <= WR_RECORD_SHARE)
+  else $error("%m: the records hold %0d write bursts", record_inflight);
+
+  a_share_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shares_used == btrack_count + WR_OUTSTANDING_W'(wr_wsched_done_valid) +
+      WR_OUTSTANDING_W'(wr_wsched_record_done))
+  else
+    $error("%m: %0d tracker shares in use against %0d tracker entries", shares_used, btrack_count);
 
   // Response ready outside reset
   a_ready_high :
@@ -422,6 +477,12 @@ bind msv_dma msv_dma_chk u_dma_chk (
     .wq_head                (u_wr.wq_head),
     .dma_xbuf_rd_kind       (dma_xbuf_rd_kind),
     .dma_xbuf_rd_bank       (dma_xbuf_rd_bank),
+    .bank_inflight          (u_wsched.bank_inflight),
+    .record_inflight        (u_wsched.record_inflight),
+    .entry_inflight         (u_wsched.entry_inflight),
+    .btrack_count           (u_wr.btrack_count),
+    .wr_wsched_done_valid   (wr_wsched_done_valid),
+    .wr_wsched_record_done  (dma_cmd_rec_rsp_valid),
     .dma_cmd_rd_buserr_valid(dma_cmd_rd_buserr_valid),
     .dma_cmd_rd_buserr_resp (dma_cmd_rd_buserr.resp),
     .dma_cmd_wr_buserr_valid(dma_cmd_wr_buserr_valid),

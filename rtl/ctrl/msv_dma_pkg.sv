@@ -19,9 +19,15 @@ package msv_dma_pkg;
   localparam int unsigned BYTES_W = $clog2(AXI_BEAT_BYTES + 1);
   localparam int unsigned OUTSTANDING_W = $clog2(AXI_MAX_READS + 1);
 
-  // Write bursts outstanding. Sixteen hold up the port once write responses take 120 to 200
-  // cycles, below the WRITE_ALLOW reset value, so the tracker takes 32.
-  localparam int unsigned AXI_MAX_WRITES = 32;
+  // Write bursts outstanding, as shares of the response tracker. Each export bank may hold five
+  // and the records two, so a bank waits only for its own responses and never for the bursts
+  // that other banks piled up in the tracker.
+  localparam int unsigned WR_BANKS = 6;
+  localparam int unsigned WR_BANK_W = 3;
+  localparam int unsigned WR_BANK_SHARE = 5;
+  localparam int unsigned WR_RECORD_SHARE = 2;
+  localparam int unsigned WR_SHARE_W = $clog2(WR_BANK_SHARE + 1);
+  localparam int unsigned AXI_MAX_WRITES = WR_BANKS * WR_BANK_SHARE + WR_RECORD_SHARE;
   localparam int unsigned WR_OUTSTANDING_W = $clog2(AXI_MAX_WRITES + 1);
 
   // Responses
@@ -66,6 +72,11 @@ package msv_dma_pkg;
     logic [CHBUF_ROW_W-1:0] row;
     logic [ROW_PART_W-1:0] part;
   } msv_dma_rinfo_t;
+
+  // Tracker share of an export bank
+  function automatic logic [WR_BANK_W-1:0] wr_bank(input msv_export_e kind, input logic bank);
+    return {kind, bank};
+  endfunction
 
   // Low bytes of a beat enabled
   function automatic logic [AXI_STRB_W-1:0] strb_low(input logic [BYTES_W-1:0] bytes);

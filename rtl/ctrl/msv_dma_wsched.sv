@@ -2,7 +2,9 @@
 // Every accepted export walks a list of segments (an optional head segment for sigma or the int16
 // scales, then one segment per column) and offers its next burst of at most 16 beats that stays
 // inside a 4 KB page. The ready exports and the record slot are served round-robin, one burst
-// per grant. An entry answers once it has issued its last burst, or was aborted, and every
+// per grant. Every export bank may hold WR_BANK_SHARE write bursts outstanding and the records
+// WR_RECORD_SHARE, and a requester whose share is in use waits for its own oldest response. An
+// entry answers once it has issued its last burst, or was aborted, and every
 // write response of its bursts has arrived. An aborted entry whose last write response came
 // before the abort answers as stopped, because its end is the abort and not a response.
 module msv_dma_wsched
@@ -37,7 +39,10 @@ module msv_dma_wsched
     // Write responses of export bursts
     input logic                 wr_wsched_done_valid,
     input logic [EXP_IDX_W-1:0] wr_wsched_done_entry,
-    input logic                 wr_wsched_done_error
+    input logic                 wr_wsched_done_error,
+
+    // Write responses of records
+    input logic wr_wsched_record_done
 );
 
   localparam int unsigned REQUESTERS = EXP_ENTRIES + 1;
@@ -105,6 +110,14 @@ module msv_dma_wsched
   // Responses
   logic                                done_any;
   logic         [       EXP_IDX_W-1:0] done_idx;
+
+  // Tracker shares
+  logic         [      WR_SHARE_W-1:0] bank_inflight    [   WR_BANKS];
+  logic         [      WR_SHARE_W-1:0] record_inflight;
+  logic         [        WR_BANKS-1:0] bank_room;
+  logic                                record_room;
+  logic         [       WR_BANK_W-1:0] grant_bank;
+  logic         [       WR_BANK_W-1:0] done_bank;
 
   // Intake closed in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,6 +215,7 @@ module msv_dma_wsched
   for (genvar e = 0; e < EXP_ENTRIES; e++) begin : g_burst
     logic [PAGE_BEATS_W-1:0] to_page;
     logic [ SEG_BEATS_W-1:0] beats;
+    logic                    bank_free;
 
     assign to_page = PAGE_BEATS_W'(PAGE_BEATS) -
         PAGE_BEATS_W'(entry[e].seg_addr[PAGE_SHIFT-1:BEAT_SHIFT]);
@@ -216,15 +230,16 @@ module msv_dma_wsched
     assign entry_seg_end[e] = (beats == entry[e].seg_left);
     assign entry_abort_hit[e] = cmd_dma_exp_abort_valid && entry_valid[e] && !entry_aborted[e] &&
         (entry[e].kind == cmd_dma_exp_abort.kind) && (entry[e].bank == cmd_dma_exp_abort.bank);
+    assign bank_free = bank_room[wr_bank(entry[e].kind, entry[e].bank)];
     assign req[e] = entry_valid[e] && !entry_issued[e] && !entry_aborted[e] &&
-        !entry_abort_hit[e] && (entry[e].seg_left != '0);
+        !entry_abort_hit[e] && (entry[e].seg_left != '0) && bank_free;
     assign wsched_wr_stop[e] = entry_aborted[e] || entry_abort_hit[e];
     assign entry_done[e] = entry_valid[e] && (entry_issued[e] || entry_aborted[e]) &&
         (entry_inflight[e] == '0);
     assign entry_stopped[e] = entry_aborted[e] && !entry_late[e];
   end
 
-  assign req[REC_REQ] = rec_valid && !rec_granted;
+  assign req[REC_REQ] = rec_valid && !rec_granted && record_room;
 
   // Round-robin grant, starting after the last winner
   always_comb begin
@@ -273,6 +288,39 @@ module msv_dma_wsched
       wsched_wr_burst.xbeat = entry[EXP_IDX_W'(grant_idx)].seg_xbeat;
       wsched_wr_burst.last_bytes = entry_seg_end[EXP_IDX_W'(grant_idx)] ?
           entry[EXP_IDX_W'(grant_idx)].seg_last_bytes : BYTES_W'(AXI_BEAT_BYTES);
+    end
+  end
+
+  // Tracker shares, counted from the grant to the write response of each burst
+  assign grant_bank = wr_bank(wsched_wr_burst.kind, wsched_wr_burst.bank);
+  assign done_bank  = wr_bank(entry[wr_wsched_done_entry].kind, entry[wr_wsched_done_entry].bank);
+
+  for (genvar b = 0; b < WR_BANKS; b++) begin : g_share
+    logic bank_up;
+    logic bank_down;
+
+    assign bank_up = grant_any && !grant[REC_REQ] && (grant_bank == WR_BANK_W'(b));
+    assign bank_down = wr_wsched_done_valid && (done_bank == WR_BANK_W'(b));
+    assign bank_room[b] = bank_inflight[b] < WR_SHARE_W'(WR_BANK_SHARE);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_inflight[b] <= '0;
+      end else if (bank_up != bank_down) begin
+        bank_inflight[b] <= bank_up ? bank_inflight[b] + WR_SHARE_W'(1)
+                                    : bank_inflight[b] - WR_SHARE_W'(1);
+      end
+    end
+  end
+
+  assign record_room = record_inflight < WR_SHARE_W'(WR_RECORD_SHARE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_inflight <= '0;
+    end else if (grant[REC_REQ] != wr_wsched_record_done) begin
+      record_inflight <= grant[REC_REQ] ? record_inflight + WR_SHARE_W'(1)
+                                        : record_inflight - WR_SHARE_W'(1);
     end
   end
 
