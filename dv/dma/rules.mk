@@ -62,12 +62,15 @@ dma-lint:
 	$(DMA_SLANG) --top msv_xbuf -G WR_WORDS=4 rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv \
 	  rtl/ctrl/msv_xbuf_chk.sv
 
-# Write port share over write response latencies of 10 to 400 cycles on the default build. Each
-# line gives the longest wait of an export burst, and a latency whose run fails is marked late.
+# Write port share over memory latencies of 10 to 400 cycles on the default build, with long,
+# one-beat and mixed bursts. Each line gives the longest waits, turns and export spans, and a
+# latency whose run fails is marked late.
+DMA_SHARE_MODES := long short mixed
+
 dma-share: $(DMA_BUILD)/default/tb_dma
-	@for short in 0 1; do for lat in $$(seq 10 10 400); do \
-	  if [ $$short = 1 ]; then arg=+share_short; else arg=; fi; \
-	  log=$(DMA_BUILD)/share.$$short.$$lat.log; \
+	@for mode in $(DMA_SHARE_MODES); do for lat in $$(seq 10 10 400); do \
+	  if [ $$mode = long ]; then arg=; else arg=+share_$$mode; fi; \
+	  log=$(DMA_BUILD)/share.$$mode.$$lat.log; \
 	  $(DMA_BUILD)/default/tb_dma +share_latency=$$lat $$arg > $$log 2>&1; \
 	  line=$$(grep '^write share' $$log); \
 	  if [ -z "$$line" ]; then echo "L $$lat: no result line"; \
@@ -75,19 +78,19 @@ dma-share: $(DMA_BUILD)/default/tb_dma
 	  else echo "late: $$line"; fi; \
 	done; done
 
-# The share test with write responses 256 and 400 cycles after the last beat, where 32
-# outstanding write bursts hold up the port (K_MAX 8 build)
+# The share test with memory latencies of 256 and 400 cycles after the last beat, where one
+# tracker shared by every requester held up the port (K_MAX 8 build)
 DMA_SLOW_LATENCIES := 256 400
 
 dma-share-slow: $(DMA_BUILD)/k8/tb_dma
 	@rm -f $(DMA_BUILD)/slow.txt
-	@for short in 0 1; do for lat in $(DMA_SLOW_LATENCIES); do \
-	  if [ $$short = 1 ]; then arg=+share_short; else arg=; fi; \
-	  log=$(DMA_BUILD)/slow.$$short.$$lat.log; \
+	@for mode in $(DMA_SHARE_MODES); do for lat in $(DMA_SLOW_LATENCIES); do \
+	  if [ $$mode = long ]; then arg=; else arg=+share_$$mode; fi; \
+	  log=$(DMA_BUILD)/slow.$$mode.$$lat.log; \
 	  $(DMA_BUILD)/k8/tb_dma +share_latency=$$lat $$arg > $$log 2>&1; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
 	  if [ -z "$$line" ]; then line="0 passed, 1 failed"; fi; \
-	  echo "k8 latency $$lat short $$short: $$line"; echo "$$line" >> $(DMA_BUILD)/slow.txt; \
+	  echo "k8 latency $$lat $$mode: $$line"; echo "$$line" >> $(DMA_BUILD)/slow.txt; \
 	  grep '^FAIL' $$log | head -3; \
 	done; done
 	@awk '{p += $$1; f += $$3} END {printf "%d passed, %d failed\n", p, f; exit (f != 0)}' \

@@ -486,36 +486,40 @@ task automatic test_abort_fast();
   mem_config(100, 100, 2, 8);
 endtask
 
-// Descriptors and channel rows at once, with read data of the two IDs interleaved beat by beat
+// Descriptors and channel rows at once, with read data of the two IDs interleaved beat by beat.
+// The K_MAX 8 build reads rows of one beat, so only a descriptor burst can be split, and one
+// round may by chance see no switch. Rounds are repeated, up to four, until one is seen.
 task automatic test_interleave();
   addr_t daddr[12];
   addr_t a;
   int unsigned switches_before;
-  free_rows();
-  desc_rsps.delete();
-  pf_rsps.delete();
   mem_config(100, 100, 20, 40);
   switches_before = u_mem.r_switches;
-  for (int unsigned i = 0; i < 12; i++) begin
-    daddr[i] = rand_addr(64) + 64'hb_0000_0000;
-    for (int unsigned b = 0; b < 64; b++) u_mem.mem[daddr[i]+b] = 8'($urandom);
+  for (int unsigned round = 0; round < 4 && u_mem.r_switches == switches_before; round++) begin
+    free_rows();
+    desc_rsps.delete();
+    pf_rsps.delete();
+    for (int unsigned i = 0; i < 12; i++) begin
+      daddr[i] = rand_addr(64) + 64'hb_0000_0000;
+      for (int unsigned b = 0; b < 64; b++) u_mem.mem[daddr[i]+b] = 8'($urandom);
+    end
+    a = rand_addr(4096) + 64'hc_0000_0000;
+    own_rows(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0);
+    fork
+      for (int unsigned i = 0; i < 12; i++) send_desc(i % 4, daddr[i]);
+      send_pf(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0, 3);
+    join
+    wait_count(RSP_DESC, 12, "interleave descriptors");
+    wait_count(RSP_PF, 1, "interleave prefetch");
+    foreach (desc_rsps[i]) begin
+      logic [511:0] want;
+      for (int unsigned b = 0; b < 64; b++) want[8*b+:8] = u_mem.mem[daddr[i]+b];
+      check(desc_rsps[i].desc == want && !desc_rsps[i].bus_error &&
+            desc_rsps[i].ring == RING_W'(i % 4), $sformatf("interleave descriptor %0d", i));
+    end
+    if (pf_rsps.size() == 1) check(!pf_rsps[0].bus_error, "interleave prefetch without error");
+    check_rows("interleave prefetch", 2, M_MAX);
   end
-  a = rand_addr(4096) + 64'hc_0000_0000;
-  own_rows(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0);
-  fork
-    for (int unsigned i = 0; i < 12; i++) send_desc(i % 4, daddr[i]);
-    send_pf(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0, 3);
-  join
-  wait_count(RSP_DESC, 12, "interleave descriptors");
-  wait_count(RSP_PF, 1, "interleave prefetch");
-  foreach (desc_rsps[i]) begin
-    logic [511:0] want;
-    for (int unsigned b = 0; b < 64; b++) want[8*b+:8] = u_mem.mem[daddr[i]+b];
-    check(desc_rsps[i].desc == want && !desc_rsps[i].bus_error && desc_rsps[i].ring == RING_W'(i % 4),
-          $sformatf("interleave descriptor %0d", i));
-  end
-  if (pf_rsps.size() == 1) check(!pf_rsps[0].bus_error, "interleave prefetch without error");
-  check_rows("interleave prefetch", 2, M_MAX);
   check(u_mem.r_switches > switches_before, $sformatf(
         "interleave: %0d switches of ID inside a burst", u_mem.r_switches - switches_before));
   mem_config(100, 100, 2, 8);
@@ -892,16 +896,25 @@ task automatic test_reset();
   test_exports(1, 0);
 endtask
 
-// Latencies of the share test in the main sequence. Slower memory holds the port up on the
-// write tracker (make dma-share-slow).
+// Latencies of the share test in the main sequence, for memory that answers within a turn.
+// make dma-share-slow runs slower memory, and test_write_share_limit the response limit.
 localparam int unsigned SHARE_LATENCIES[2] = '{10, 100};
 
-// One export of a stream of the write port share test, with the longest bursts the build
-// allows or with bursts of one beat
-function automatic msv_exp_req_t share_exp(int unsigned stream, bit short_bursts);
+// Burst lengths of the share test: the longest the build allows, one beat, or one beat for the
+// U export of bank 1 (K_MAX bursts) among the longest of the other banks
+typedef enum int unsigned {
+  SHARE_LONG,
+  SHARE_SHORT,
+  SHARE_MIXED
+} share_mode_e;
+
+// One export of a stream of the write port share test
+function automatic msv_exp_req_t share_exp(int unsigned stream, share_mode_e mode);
+  bit short_bursts;
   msv_exp_req_t r;
   int unsigned  k;
   int unsigned  m;
+  short_bursts = (mode == SHARE_SHORT) || ((mode == SHARE_MIXED) && (stream == 5));
   r = '0;
   r.slot = SLOT_W'(stream);
   r.kind = msv_export_e'(stream / 2);
@@ -923,9 +936,11 @@ function automatic msv_exp_req_t share_exp(int unsigned stream, bit short_bursts
 endfunction
 
 // Six export banks and the record slot keep the write port busy while memory answers every
-// write L cycles after its last beat, with AWREADY and WREADY high. Every export burst must end
-// within 112 cycles of becoming next in its export, which is the turn the drain bound counts.
-task automatic test_write_share(int unsigned latency, bit short_bursts, int unsigned run);
+// write L cycles after its last beat (a response latency of L + 1 from the last beat's handshake
+// to the response's), with AWREADY and WREADY high. Every export burst must end within its turn
+// of 112 cycles and within the span that the drain bound books for it, and no bank may hold more
+// than its share of the tracker.
+task automatic test_write_share(int unsigned latency, share_mode_e mode, int unsigned run);
   bit busy[SHARE_REC];
   bit stop;
   int unsigned exports;
@@ -934,7 +949,13 @@ task automatic test_write_share(int unsigned latency, bit short_bursts, int unsi
   int unsigned bad;
   longint unsigned start;
   string what;
-  what = $sformatf("write share L %0d %s bursts", latency, short_bursts ? "short" : "long");
+  int slow;
+  int burst_over;
+  int export_over;
+  int plain_burst_over;
+  int plain_export_over;
+  what = $sformatf("write share L %0d %s bursts", latency,
+                   (mode == SHARE_LONG) ? "long" : (mode == SHARE_SHORT) ? "short" : "mixed");
   clear_written();
   exp_rsps.delete();
   rec_rsps.delete();
@@ -943,7 +964,21 @@ task automatic test_write_share(int unsigned latency, bit short_bursts, int unsi
   u_mem.b_lat_max = latency;
   share_aw_stream.delete();
   foreach (share_wait_max[s]) share_wait_max[s] = 0;
+  foreach (share_turn_max[s]) share_turn_max[s] = 0;
   foreach (share_bursts[s]) share_bursts[s] = 0;
+  foreach (share_open[s]) share_open[s] = 0;
+  foreach (share_open_max[s]) share_open_max[s] = 0;
+  foreach (share_b_cycle[s]) share_b_cycle[s].delete();
+  share_b_stream.delete();
+  share_b_last.delete();
+  share_span_index.delete();
+  share_span_cycles.delete();
+  share_span_stream.delete();
+  share_export_bursts.delete();
+  share_export_cycles.delete();
+  share_over = 0;
+  share_resp_min = 0;
+  share_resp_max = 0;
   share_late = 0;
   share_beat = 0;
   share_gap = 0;
@@ -986,7 +1021,7 @@ task automatic test_write_share(int unsigned latency, bit short_bursts, int unsi
           for (int unsigned s = 0; s < SHARE_REC; s++) begin
             if (!busy[s]) begin
               busy[s] = 1;
-              send_exp(share_exp(s, short_bursts));
+              send_exp(share_exp(s, mode));
               exports++;
             end
           end
@@ -999,20 +1034,51 @@ task automatic test_write_share(int unsigned latency, bit short_bursts, int unsi
   wait_count(RSP_REC, records, $sformatf("%s records", what));
   share_on = 0;
 
-  $display("%s: %0d export and %0d record bursts in %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
+  slow = (share_resp_max > SHARE_RESPONSE_MAX) ? int'(share_resp_max - SHARE_RESPONSE_MAX) : 0;
+  share_excess(share_resp_max, slow, burst_over, export_over);
+  share_excess(share_resp_max, 0, plain_burst_over, plain_export_over);
+
+  $display("%s: %0d export and %0d record bursts in %0d cycles, responses %0d to %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), longest turn %0d %0d %0d %0d %0d %0d, most outstanding %0d %0d %0d %0d %0d %0d and %0d, %0d exports, span over 112 x j %0d, export over 112 x N + R + 3 %0d, %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
            what, share_bursts.sum() - share_bursts[SHARE_REC], share_bursts[SHARE_REC],
-           share_cycle, share_wait_max[0], share_wait_max[1], share_wait_max[2],
-           share_wait_max[3], share_wait_max[4], share_wait_max[5], share_wait_max[SHARE_REC],
-           share_idle, share_busy, share_gap_max, share_spacing_max,
-           share_ready_sum / share_cycle, (share_ready_sum * 100 / share_cycle) % 100,
-           share_all_ready);
+           share_cycle, share_resp_min, share_resp_max, share_wait_max[0], share_wait_max[1],
+           share_wait_max[2], share_wait_max[3], share_wait_max[4], share_wait_max[5],
+           share_wait_max[SHARE_REC], share_turn_max[0], share_turn_max[1], share_turn_max[2],
+           share_turn_max[3], share_turn_max[4], share_turn_max[5], share_open_max[0],
+           share_open_max[1], share_open_max[2], share_open_max[3], share_open_max[4],
+           share_open_max[5], share_open_max[SHARE_REC], share_export_bursts.size(),
+           plain_burst_over, plain_export_over, share_idle, share_busy, share_gap_max,
+           share_spacing_max, share_ready_sum / share_cycle,
+           (share_ready_sum * 100 / share_cycle) % 100, share_all_ready);
   check(answered == exports && bad == 0, $sformatf(
         "%s: %0d of %0d exports answered, %0d with an overrun or bus error",
         what, answered, exports, bad));
   check(share_late == 0, $sformatf(
-        "%s: %0d export bursts waited more than %0d cycles", what, share_late, SHARE_WAIT_MAX));
+        "%s: %0d export bursts took more than a turn of %0d cycles", what, share_late,
+        SHARE_WAIT_MAX));
+  check(share_over == 0, $sformatf(
+        "%s: a bank or the records went %0d times above their share", what, share_over));
+  check(share_export_bursts.size() != 0 && burst_over <= 0 && export_over <= 0, $sformatf(
+        "%s: bursts end up to %0d cycles and exports answer up to %0d cycles after their bound (%0d cycles per share above R = %0d)",
+        what, burst_over, export_over, slow, SHARE_RESPONSE_MAX));
   clear_written();
   mem_config(100, 100, 2, 8);
+endtask
+
+// The share test at the response limit of the drain bound and beyond it, with the longest
+// bursts of the build and with one-beat bursts. At the limit every export must keep the drain
+// bound, and beyond it each full share of bursts may add the latency above the limit.
+task automatic test_write_share_limit();
+  int unsigned latency[2];
+  latency[0] = SHARE_RESPONSE_MAX - 1;
+  latency[1] = SHARE_RESPONSE_MAX + SHARE_WAIT_MAX - 1;
+  foreach (latency[i]) begin
+    for (int unsigned mode = 0; mode < 3; mode++) begin
+      test_write_share(latency[i], share_mode_e'(mode), 3000);
+      check(share_resp_min == latency[i] + 1 && share_resp_max == latency[i] + 1, $sformatf(
+            "write share limit: responses %0d to %0d cycles after the last beat, %0d wanted",
+            share_resp_min, share_resp_max, latency[i] + 1));
+    end
+  end
 endtask
 
 task automatic test_write_shares();
@@ -1021,9 +1087,10 @@ task automatic test_write_shares();
     fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
   end
   foreach (SHARE_LATENCIES[i]) begin
-    test_write_share(SHARE_LATENCIES[i], 1'b0, 3000);
-    test_write_share(SHARE_LATENCIES[i], 1'b1, 3000);
+    test_write_share(SHARE_LATENCIES[i], SHARE_LONG, 3000);
+    test_write_share(SHARE_LATENCIES[i], SHARE_SHORT, 3000);
   end
+  test_write_share_limit();
 endtask
 
 initial begin
@@ -1043,7 +1110,9 @@ initial begin
       fill_xbuf(kind, 1'b0, xbuf_words(msv_export_e'(kind)));
       fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
     end
-    test_write_share(share_latency, $test$plusargs("share_short"), 6000);
+    test_write_share(share_latency,
+                     $test$plusargs("share_short") ? SHARE_SHORT :
+                     $test$plusargs("share_mixed") ? SHARE_MIXED : SHARE_LONG, 6000);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -99,23 +99,30 @@ always @(posedge clk) begin
 end
 
 // Write port share. Every export bank writes to its own 4 GB region (stream 0 to 5 is kind
-// times two plus bank) and records to region 6. A burst of an export is next in its export from
-// the export request or from the last beat of the export's previous burst, and its wait runs
-// from there to its own last beat.
+// times two plus bank, as its tracker share) and records to region 6. A burst of an export is
+// next in its export from the export request or from the last beat of the export's previous
+// burst, and its wait runs from there to its own last beat. A bank that holds its whole share
+// may go on two cycles after the response of its oldest burst, so its turn runs from the later
+// of the two. Every burst must end within one turn of 112 cycles, and burst j of an export
+// within 112 × j cycles of its request while responses come within SHARE_RESPONSE_MAX of
+// their last beat. Slower responses R add R − SHARE_RESPONSE_MAX for every further share's
+// worth of bursts (interface specification, section Exports).
 localparam int unsigned SHARE_STREAMS = 7;
 localparam int unsigned SHARE_REC = 6;
 localparam int unsigned SHARE_BASE = 'h10;
 localparam int unsigned SHARE_WAIT_MAX = 112;
+localparam int unsigned SHARE_RESPONSE_MAX = 448;
+localparam int unsigned SHARE_FREE_DELAY = 2;
 
 bit share_on = 0;
 longint unsigned share_cycle = 0;
 longint unsigned share_next[SHARE_STREAMS];
 int unsigned share_aw_stream[$];
 int unsigned share_wait_max[SHARE_STREAMS];
+int unsigned share_turn_max[SHARE_STREAMS];
 int unsigned share_bursts[SHARE_STREAMS];
 int unsigned share_late = 0;
 int unsigned share_beat = 0;
-longint unsigned share_first[$];
 int unsigned share_gap = 0;
 int unsigned share_gap_max = 0;
 int unsigned share_spacing_max = 0;
@@ -126,8 +133,32 @@ int unsigned share_busy = 0;
 longint unsigned share_ready_sum = 0;
 int unsigned share_all_ready = 0;
 
+// Responses per stream, share use and export spans
+int unsigned share_b_stream[$];
+longint unsigned share_b_last[$];
+longint unsigned share_b_cycle[SHARE_STREAMS][$];
+int unsigned share_open[SHARE_STREAMS];
+int unsigned share_open_max[SHARE_STREAMS];
+int unsigned share_over = 0;
+int unsigned share_resp_min = 0;
+int unsigned share_resp_max = 0;
+longint unsigned share_exp_start[SHARE_REC];
+int unsigned share_exp_bursts[SHARE_REC];
+int unsigned share_exports = 0;
+// Per export burst: bursts of its export so far and cycles since its request
+int unsigned share_span_index[$];
+int unsigned share_span_cycles[$];
+int unsigned share_span_stream[$];
+// Per export: bursts, cycles from request to response
+int unsigned share_export_bursts[$];
+int unsigned share_export_cycles[$];
+
 function automatic int unsigned share_stream(logic [ADDR_W-1:0] a);
   return int'(a[39:32]) - SHARE_BASE;
+endfunction
+
+function automatic int unsigned share_of(int unsigned s);
+  return (s == SHARE_REC) ? msv_dma_pkg::WR_RECORD_SHARE : msv_dma_pkg::WR_BANK_SHARE;
 endfunction
 
 always @(posedge clk) begin
@@ -135,9 +166,40 @@ always @(posedge clk) begin
     int unsigned ready;
     bit queued;
     share_cycle++;
-    if (exp_req_valid && exp_req_ready) share_next[share_stream(exp_req.addr)] = share_cycle;
+    if (exp_req_valid && exp_req_ready) begin
+      int unsigned s;
+      s = share_stream(exp_req.addr);
+      share_next[s] = share_cycle;
+      share_exp_start[s] = share_cycle;
+      share_exp_bursts[s] = 0;
+    end
     if (rec_req_valid && rec_req_ready) share_next[SHARE_REC] = share_cycle;
-    if (axi_awvalid && axi_awready) share_aw_stream.push_back(share_stream(axi_awaddr));
+    if (axi_awvalid && axi_awready) begin
+      int unsigned s;
+      s = share_stream(axi_awaddr);
+      share_aw_stream.push_back(s);
+      share_open[s]++;
+      if (share_open[s] > share_open_max[s]) share_open_max[s] = share_open[s];
+      if (share_open[s] > share_of(s)) begin
+        share_over++;
+        $display("FAIL @%0d: stream %0d has %0d write bursts outstanding", cycle, s,
+                 share_open[s]);
+      end
+    end
+    if (axi_bvalid && axi_bready) begin
+      int unsigned s;
+      int unsigned r;
+      s = share_b_stream.pop_front();
+      r = int'(share_cycle - share_b_last.pop_front());
+      if (share_resp_min == 0 || r < share_resp_min) share_resp_min = r;
+      if (r > share_resp_max) share_resp_max = r;
+      share_b_cycle[s].push_back(share_cycle);
+      share_open[s]--;
+    end
+    if (exp_rsp_valid && exp_rsp.slot < SHARE_REC) begin
+      share_export_bursts.push_back(share_exp_bursts[exp_rsp.slot]);
+      share_export_cycles.push_back(int'(share_cycle - share_exp_start[exp_rsp.slot]));
+    end
 
     // Ready requesters, and W cycles without a beat while a burst is ready or queued
     ready = $countones(u_dma.u_wsched.req);
@@ -169,18 +231,65 @@ always @(posedge clk) begin
       share_beat++;
       if (axi_wlast) begin
         int unsigned s;
+        int unsigned n;
         int unsigned wait_cycles;
+        int unsigned turn;
+        longint unsigned from;
         s = share_aw_stream.pop_front();
+        share_b_stream.push_back(s);
+        share_b_last.push_back(share_cycle);
+
+        // The turn starts when the burst is next and its bank has a share free
+        n = share_bursts[s];
+        from = share_next[s];
+        if (n >= share_of(s) && share_b_cycle[s].size() > n - share_of(s) &&
+            share_b_cycle[s][n-share_of(s)] + SHARE_FREE_DELAY > from) begin
+          from = share_b_cycle[s][n-share_of(s)] + SHARE_FREE_DELAY;
+        end
         wait_cycles = int'(share_cycle - share_next[s]);
+        turn = int'(share_cycle - from);
         share_next[s] = share_cycle;
         share_bursts[s]++;
         if (wait_cycles > share_wait_max[s]) share_wait_max[s] = wait_cycles;
-        if (s != SHARE_REC && wait_cycles > SHARE_WAIT_MAX) share_late++;
+        if (turn > share_turn_max[s]) share_turn_max[s] = turn;
+        if (s != SHARE_REC && turn > SHARE_WAIT_MAX) share_late++;
+        if (s != SHARE_REC) begin
+          share_exp_bursts[s]++;
+          share_span_index.push_back(share_exp_bursts[s]);
+          share_span_cycles.push_back(int'(share_cycle - share_exp_start[s]));
+          share_span_stream.push_back(s);
+        end
         share_beat = 0;
       end
     end
   end
 end
+
+// Longest excess of the export spans over their bounds, for response latency r. Burst j must
+// end within 112 × j cycles of its request plus slow cycles for each full share of bursts before
+// it, and the export must answer within its last burst's bound plus r and the three cycles from
+// the response.
+function automatic void share_excess(int unsigned r, int slow, output int burst_over,
+                                     output int export_over);
+  burst_over  = -1000000;
+  export_over = -1000000;
+  foreach (share_span_index[i]) begin
+    int unsigned j;
+    int over;
+    j = share_span_index[i];
+    over = int'(share_span_cycles[i]) - int'(SHARE_WAIT_MAX * j) -
+        int'((j - 1) / msv_dma_pkg::WR_BANK_SHARE) * slow;
+    if (over > burst_over) burst_over = over;
+  end
+  foreach (share_export_bursts[i]) begin
+    int unsigned n;
+    int over;
+    n = share_export_bursts[i];
+    over = int'(share_export_cycles[i]) - int'(SHARE_WAIT_MAX * n) -
+        int'((n - 1) / msv_dma_pkg::WR_BANK_SHARE) * slow - int'(r) - 3;
+    if (over > export_over) export_over = over;
+  end
+endfunction
 
 task automatic wait_cycles(int unsigned n);
   repeat (n) @(negedge clk);
