@@ -147,7 +147,8 @@ Every burst is INCR with ``axsize`` 5 (32 bytes a beat), ``axlock`` 0,
      - AW ID 0
      - Bursts of at most 16 beats
 
-At most 16 read bursts and 32 write bursts are outstanding. Responses of
+At most 16 read bursts and 32 write bursts are outstanding, the write
+bursts in fixed shares per export bank (section Exports). Responses of
 one ID return in order as AXI requires, and the block relies on it. Read data of the two IDs
 may interleave beat by beat. The block always accepts read data and write
 responses (``axi_rready`` and ``axi_bready`` are high outside reset). Write data of a burst follows its address in
