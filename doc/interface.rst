@@ -616,9 +616,13 @@ Admission
   finish there, its granules, and each export bank it requests from the
   producer's start to the producer's finish plus the drain bound
   ``D = 112 × N + WRITE_ALLOW``, where N is the number of write bursts
-  that the write port forms for the export (section Exports). A burst
-  waits for at most one burst of each of the five other export banks and
-  one record, so 112 cycles cover seven bursts of up to 16 beats. SIGMA and V
+  that the write port forms for the export (section Exports). The 112
+  cycles a burst cover both waits of the write port. A burst ends within
+  one turn of 100 cycles once its bank has a write tracker entry free,
+  and a bank that holds all five of its entries waits at most 450 cycles
+  for one while write responses come within 448 cycles, so five
+  consecutive bursts of an export take at most 550 of the 560 cycles
+  booked for them. SIGMA and V
   share one bank, so its N counts the bursts of both that the job
   requests (T = 13 and K = 16 with a 4 KB-aligned ``sv_addr`` give one Σ
   burst and 13 V bursts, N = 14 and D = 1,568 + WRITE_ALLOW).
@@ -655,37 +659,78 @@ a large one. The order of the requesters in the round is free. The data
 of a burst follows its address one beat a cycle while ``axi_wready`` is
 high. The next burst is granted while the one ahead of it sends its last
 beat, so W has no idle cycle between bursts and a burst never waits for
-two bursts of one other requester. With ``axi_awready`` and
-``axi_wready`` high, a requester's burst therefore sends its last beat at
-most 100 cycles after the requester joins the round (five 16-beat bursts
-of other banks, a two-beat record and its own 16 beats, plus two cycles
-through the data path). That is one turn of the drain bound.
+two bursts of one other requester.
 
-At most 32 write bursts are outstanding (address issued and response not
-yet arrived), in fixed shares: each export bank may hold five and the
-records two. A requester whose whole share is outstanding leaves the round
-and joins it again two cycles after the response of its oldest burst.
-Responses still return in issue order, but a bank waits only for its own
-responses and never for the bursts that other banks have outstanding. We
-take the response latency R of a burst from the handshake of its last beat
-to the handshake of its response.
+A requester joins the round in the cycle in which it has a burst to send
+and a free entry of its write tracker share. The export is requested
+from the write port two cycles after the producer's finish, and it joins
+the round in the next cycle. When producers of several export kinds
+finish in one cycle, their requests follow one a cycle (GRAM, then SIGMA
+and V, then U), so an export joins the round at most five cycles after
+its producer's finish. With ``axi_awready`` and
+``axi_wready`` high, a requester's burst sends its last beat at most 100
+cycles after the requester joins the round. That is its grant, two
+cycles through the data path (the buffer read and the output queue), five
+16-beat bursts of the other export banks, a two-beat record and its own
+16 beats. These 100 cycles are one turn.
 
-The drain bound holds when every write response arrives within
-WRITE_ALLOW and within 448 cycles (four turns) of its last beat. Burst j
-of an export then sends its last beat no later than 112 × j cycles after
-the export's request. Each of the first five bursts takes at most one
-turn. Burst j > 5 joins the round at most 448 + 2 cycles after burst
-j − 5 ended, and one turn later it has ended within 112 × j cycles, so the
-last response of an export of N bursts arrives within 112 × N +
-WRITE_ALLOW. Because WRITE_ALLOW resets to 256, memory that answers within
-WRITE_ALLOW never causes WRITE_OVERRUN unless WRITE_ALLOW is set above
-448. Slower responses (R > 448) make every fifth burst wait up to R − 448
-cycles longer, so an export of N bursts can end up to ⌊(N − 1)/5⌋ ×
-(R − 448) cycles after the end that the drain bound gives it, and it then
-carries WRITE_OVERRUN. For example, a U export of 64 bursts with responses
-after 560 cycles can end up to 12 × 112 = 1,344 cycles late. ``make
-dma-share`` measures the waits and export spans for response latencies of
-11 to 401 cycles.
+At most 32 write bursts are outstanding, in fixed shares of the write
+tracker: each export bank may hold five and the records two. A burst
+holds an entry of its requester's share from the cycle after its grant,
+which comes before its address handshake, through the cycle after the
+handshake of its response. A requester whose whole share is in use
+therefore leaves the round and joins it again two cycles after the
+response of its oldest burst. A bank never waits for a tracker entry that
+another bank holds. Every write carries AW ID 0, however, so responses
+return in issue order over all banks, and a slow response also delays the
+responses of every burst issued after it. We take the response latency L
+of a burst from the handshake of its last beat to the handshake of its
+response at the port, including any wait behind older responses.
+
+The share belongs to the bank, not to one export. The bursts of a stopped
+export keep their entries until their responses arrive, and the next
+export of that bank waits for them as for its own. That export can then
+carry WRITE_OVERRUN itself, even when its own responses come in time.
+The write port also holds at most eight exports, so a request can wait
+for a place while three or more stopped exports still wait for
+responses.
+
+The drain bound holds for an export when no stopped export has write
+bursts outstanding at its request and, from the request until its last
+response, ``axi_awready`` and ``axi_wready`` are high and every write
+response on the port arrives with L no larger than WRITE_ALLOW and 448.
+Counted from the cycle in which the export joins the round, burst j then
+sends its last beat no later than E(j), where E(j) = 100 × j for
+j ≤ 5, since each burst takes at most one turn after the one before it,
+and E(j) = max(E(j − 1) + 100, E(j − 5) + 550) for j > 5, since burst
+j waits at most 448 + 2 cycles for the entry of burst j − 5 and then one
+turn. This gives E(5k + r) = 100 × r + 550 × k ≤ 112 × j − 12 for
+1 ≤ r ≤ 5. The export joins the round at most five cycles after the
+producer's finish, so its last response arrives by the finish plus 112 × N
+− 7 + WRITE_ALLOW, which is four cycles ahead of the F − 3 that
+completion needs (see below). At the reset value of 256, memory that
+answers every write within 256 cycles with ``axi_awready`` and
+``axi_wready`` high never causes WRITE_OVERRUN. ``make dma-share``
+measures the turns, the burst spans and the export ends for responses
+after 11 to 601 cycles, including 448 and 449.
+
+An export that misses this condition can still be open at its
+reservation end F, and it is then stopped there as described below. It
+ends at the response of the last burst it issued or at F, whichever is
+later. No burst is granted from F on, and at F at most 21 beats of the
+write port are still to be sent: the last beat of the burst on its way
+to W, one whole burst granted behind it and up to four beats in the
+output queue. With ``axi_wready`` high the last beat of the export's last
+issued burst therefore leaves by F + 20, and the export ends by F + 20 +
+L, with L the latency of that burst's response. For example, a U export
+in FP32 with M = 128, T = 32, ``u_stride`` 1024 and a 4 KB-aligned
+``u_addr`` has N = 64 and, with WRITE_ALLOW 256, D = 7,424. When every
+response comes 560 cycles after its last beat and all requesters are
+busy, burst 5k + r ends up to 100 × r + 662 × k cycles after the export
+joined the round. Burst 56 ends by cycle 7,382 of that count and burst
+57 joins the round only then, shortly before F, so the export is stopped
+at F with at most 57 bursts issued. It carries WRITE_OVERRUN, its other bursts are never written, and
+it ends by F + 580.
 
 The reservation end F is the cycle in which the next job's producer may
 start on the bank, D cycles after the producer's finish on the internal
@@ -693,10 +738,11 @@ counter. The block takes three cycles to pass a write response on to the
 reservation, so an export whose last write response arrives in cycle
 F − 3 or earlier is complete and ends in the cycle of that response.
 Every other export carries WRITE_OVERRUN in its record, whether or not
-its words all reached memory. It stops before any beat carries data of a
-newer job (the remaining beats of a burst whose address was issued are
-written with WSTRB low) and ends at the response of the last burst it
-issued or at F, whichever is later. An export that was stopped before it issued any burst
+its words all reached memory. It is stopped in cycle F, also when other
+banks reach their reservation ends in the same cycle. It stops before any
+beat carries data of a newer job (the remaining beats of a burst whose
+address was issued are written with WSTRB low) and ends at the response
+of the last burst it issued or at F, whichever is later. An export that was stopped before it issued any burst
 therefore ends exactly at F. The end is taken as the timebase sampled in
 that cycle, which is the producer's finish plus D on the timebase unless a
 timebase jump came in between. For example, a Gram export at K = 12
@@ -972,3 +1018,11 @@ Concurrent events
    * - Timebase discontinuity and an admission check in progress
      - The check is cancelled, up to and including its last cycle, and the
        head is selected and checked again against the corrected time
+   * - Reservation ends of several export banks
+     - Every export still open is stopped in that cycle and ends at the
+       response of its last issued burst or at F, whichever is later
+   * - Export request on a bank whose stopped export still has write
+       bursts outstanding
+     - The old bursts hold the bank's tracker share until their
+       responses arrive. The new export waits for them and can carry
+       WRITE_OVERRUN
