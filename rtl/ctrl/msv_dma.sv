@@ -75,13 +75,14 @@ module msv_dma
     output logic                     dma_cmd_pf_rsp_valid,
 
     // Exports
-    input  msv_exp_req_t   cmd_dma_exp_req,
-    input  logic           cmd_dma_exp_req_valid,
-    output logic           dma_cmd_exp_req_ready,
-    input  msv_exp_abort_t cmd_dma_exp_abort,
-    input  logic           cmd_dma_exp_abort_valid,
-    output msv_exp_rsp_t   dma_cmd_exp_rsp,
-    output logic           dma_cmd_exp_rsp_valid,
+    input  msv_exp_req_t                  cmd_dma_exp_req,
+    input  logic                          cmd_dma_exp_req_valid,
+    output logic                          dma_cmd_exp_req_ready,
+    input  msv_exp_abort_t                cmd_dma_exp_abort,
+    input  logic                          cmd_dma_exp_abort_valid,
+    input  logic           [WR_BANKS-1:0] cmd_dma_exp_abort_banks = '0,
+    output msv_exp_rsp_t                  dma_cmd_exp_rsp,
+    output logic                          dma_cmd_exp_rsp_valid,
 
     // Records
     input  msv_rec_req_t cmd_dma_rec_req,
@@ -135,6 +136,8 @@ module msv_dma
   logic                               wr_wsched_done_valid;
   logic            [   EXP_IDX_W-1:0] wr_wsched_done_entry;
   logic                               wr_wsched_done_error;
+  logic            [   WR_BANK_W-1:0] exp_abort_bank;
+  logic            [    WR_BANKS-1:0] exp_abort_banks;
 
   assign axi_awid = ID_WRITE;
   assign axi_awsize = AXSIZE_32B;
@@ -207,30 +210,35 @@ module msv_dma
       .rd_buserr             (dma_cmd_rd_buserr)
   );
 
+  // Export aborts, one bank a cycle or every bank reaching its reservation end at once. The
+  // single abort is kept until msv_cmd drives the bank mask, whose default is no abort.
+  assign exp_abort_bank = wr_bank(cmd_dma_exp_abort.kind, cmd_dma_exp_abort.bank);
+  assign exp_abort_banks = cmd_dma_exp_abort_banks |
+      (WR_BANKS'(cmd_dma_exp_abort_valid) << exp_abort_bank);
+
   // Write scheduling
   msv_dma_wsched u_wsched (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .cmd_dma_exp_req        (cmd_dma_exp_req),
-      .cmd_dma_exp_req_valid  (cmd_dma_exp_req_valid),
-      .dma_cmd_exp_req_ready  (dma_cmd_exp_req_ready),
-      .cmd_dma_exp_abort      (cmd_dma_exp_abort),
-      .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
-      .dma_cmd_exp_rsp        (dma_cmd_exp_rsp),
-      .dma_cmd_exp_rsp_valid  (dma_cmd_exp_rsp_valid),
-      .cmd_dma_rec_req        (cmd_dma_rec_req),
-      .cmd_dma_rec_req_valid  (cmd_dma_rec_req_valid),
-      .dma_cmd_rec_req_ready  (dma_cmd_rec_req_ready),
-      .wr_wsched_room         (wr_wsched_room),
-      .wsched_wr_valid        (wsched_wr_valid),
-      .wsched_wr_burst        (wsched_wr_burst),
-      .wsched_wr_record       (wsched_wr_record),
-      .wsched_wr_stop         (wsched_wr_stop),
-      .wr_wsched_record_sent  (wr_wsched_record_sent),
-      .wr_wsched_done_valid   (wr_wsched_done_valid),
-      .wr_wsched_done_entry   (wr_wsched_done_entry),
-      .wr_wsched_done_error   (wr_wsched_done_error),
-      .wr_wsched_record_done  (dma_cmd_rec_rsp_valid)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cmd_dma_exp_req      (cmd_dma_exp_req),
+      .cmd_dma_exp_req_valid(cmd_dma_exp_req_valid),
+      .dma_cmd_exp_req_ready(dma_cmd_exp_req_ready),
+      .exp_abort_banks      (exp_abort_banks),
+      .dma_cmd_exp_rsp      (dma_cmd_exp_rsp),
+      .dma_cmd_exp_rsp_valid(dma_cmd_exp_rsp_valid),
+      .cmd_dma_rec_req      (cmd_dma_rec_req),
+      .cmd_dma_rec_req_valid(cmd_dma_rec_req_valid),
+      .dma_cmd_rec_req_ready(dma_cmd_rec_req_ready),
+      .wr_wsched_room       (wr_wsched_room),
+      .wsched_wr_valid      (wsched_wr_valid),
+      .wsched_wr_burst      (wsched_wr_burst),
+      .wsched_wr_record     (wsched_wr_record),
+      .wsched_wr_stop       (wsched_wr_stop),
+      .wr_wsched_record_sent(wr_wsched_record_sent),
+      .wr_wsched_done_valid (wr_wsched_done_valid),
+      .wr_wsched_done_entry (wr_wsched_done_entry),
+      .wr_wsched_done_error (wr_wsched_done_error),
+      .wr_wsched_record_done(dma_cmd_rec_rsp_valid)
   );
 
   // Write side

@@ -52,12 +52,11 @@ module msv_dma_chk
     input logic dma_chbuf_wr_valid,
 
     // Export entries and their buffer reads
-    input msv_exp_abort_t                  cmd_dma_exp_abort,
-    input logic                            cmd_dma_exp_abort_valid,
+    input logic            [ WR_BANKS-1:0] exp_abort_banks,
     input logic            [EXP_IDX_W-1:0] alloc_idx,
-    input logic                            entry_valid            [EXP_ENTRIES],
-    input logic                            entry_aborted          [EXP_ENTRIES],
-    input logic                            entry_issued           [EXP_ENTRIES],
+    input logic                            entry_valid     [EXP_ENTRIES],
+    input logic                            entry_aborted   [EXP_ENTRIES],
+    input logic                            entry_issued    [EXP_ENTRIES],
     input logic                            wsched_wr_valid,
     // Only the record, entry, kind and bank fields of the bursts are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -156,8 +155,10 @@ module msv_dma_chk
         entry_queued[e] <= '0;
       end
     end else begin
-      if (cmd_dma_exp_abort_valid) begin
-        bank_released[int'(cmd_dma_exp_abort.kind)][cmd_dma_exp_abort.bank] <= 1'b1;
+      for (int k = 0; k < KINDS; k++) begin
+        for (int b = 0; b < 2; b++) begin
+          if (exp_abort_banks[wr_bank(msv_export_e'(k), 1'(b))]) bank_released[k][b] <= 1'b1;
+        end
       end
       if (exp_accept) begin
         bank_owner[int'(cmd_dma_exp_req.kind)][cmd_dma_exp_req.bank] <= alloc_idx;
@@ -188,8 +189,9 @@ module msv_dma_chk
       (wq_head.bank == dma_xbuf_rd_bank) &&
       (bank_owner[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] == wq_head.entry) &&
       !bank_released[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] &&
-      !(cmd_dma_exp_abort_valid && (cmd_dma_exp_abort.kind == dma_xbuf_rd_kind) &&
-        (cmd_dma_exp_abort.bank == dma_xbuf_rd_bank)))
+      !exp_abort_banks[wr_bank(
+      dma_xbuf_rd_kind, dma_xbuf_rd_bank
+  )])
   else
     $error(
         "%m: entry %0d reads export %0d bank %0d, which belongs to entry %0d%s",
@@ -465,8 +467,7 @@ bind msv_dma msv_dma_chk u_dma_chk (
     .dma_cmd_rec_req_ready  (dma_cmd_rec_req_ready),
     .dma_xbuf_rd_valid      (dma_xbuf_rd_valid),
     .dma_chbuf_wr_valid     (dma_chbuf_wr_valid),
-    .cmd_dma_exp_abort      (cmd_dma_exp_abort),
-    .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
+    .exp_abort_banks        (exp_abort_banks),
     .alloc_idx              (u_wsched.alloc_idx),
     .entry_valid            (u_wsched.entry_valid),
     .entry_aborted          (u_wsched.entry_aborted),

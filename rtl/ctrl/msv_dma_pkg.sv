@@ -20,8 +20,8 @@ package msv_dma_pkg;
   localparam int unsigned OUTSTANDING_W = $clog2(AXI_MAX_READS + 1);
 
   // Write bursts outstanding, as shares of the response tracker. Each export bank may hold five
-  // and the records two, so a bank waits only for its own responses and never for the bursts
-  // that other banks piled up in the tracker.
+  // and the records two, so a bank never waits for a tracker entry that another bank holds.
+  // Responses still come back in issue order over all banks.
   localparam int unsigned WR_BANKS = 6;
   localparam int unsigned WR_BANK_W = 3;
   localparam int unsigned WR_BANK_SHARE = 5;

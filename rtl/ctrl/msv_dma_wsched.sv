@@ -2,11 +2,12 @@
 // Every accepted export walks a list of segments (an optional head segment for sigma or the int16
 // scales, then one segment per column) and offers its next burst of at most 16 beats that stays
 // inside a 4 KB page. The ready exports and the record slot are served round-robin, one burst
-// per grant. Every export bank may hold WR_BANK_SHARE write bursts outstanding and the records
-// WR_RECORD_SHARE, and a requester whose share is in use waits for its own oldest response. An
-// entry answers once it has issued its last burst, or was aborted, and every
+// per grant. Every export bank may hold WR_BANK_SHARE write bursts outstanding, counted from the
+// grant, and the records WR_RECORD_SHARE, and a requester whose share is in use waits for its
+// oldest response. An entry answers once it has issued its last burst, or was aborted, and every
 // write response of its bursts has arrived. An aborted entry whose last write response came
-// before the abort answers as stopped, because its end is the abort and not a response.
+// before the abort answers as stopped, because its end is the reservation end, which msv_cmd
+// aborts in that very cycle for every bank reaching it.
 module msv_dma_wsched
   import msv_pkg::*;
   import msv_dma_pkg::*;
@@ -15,13 +16,12 @@ module msv_dma_wsched
     input logic rst_n,
 
     // Exports from msv_cmd
-    input  msv_exp_req_t   cmd_dma_exp_req,
-    input  logic           cmd_dma_exp_req_valid,
-    output logic           dma_cmd_exp_req_ready,
-    input  msv_exp_abort_t cmd_dma_exp_abort,
-    input  logic           cmd_dma_exp_abort_valid,
-    output msv_exp_rsp_t   dma_cmd_exp_rsp,
-    output logic           dma_cmd_exp_rsp_valid,
+    input  msv_exp_req_t                cmd_dma_exp_req,
+    input  logic                        cmd_dma_exp_req_valid,
+    output logic                        dma_cmd_exp_req_ready,
+    input  logic         [WR_BANKS-1:0] exp_abort_banks,
+    output msv_exp_rsp_t                dma_cmd_exp_rsp,
+    output logic                        dma_cmd_exp_rsp_valid,
 
     // Records from msv_cmd
     input  msv_rec_req_t cmd_dma_rec_req,
@@ -215,6 +215,7 @@ module msv_dma_wsched
   for (genvar e = 0; e < EXP_ENTRIES; e++) begin : g_burst
     logic [PAGE_BEATS_W-1:0] to_page;
     logic [ SEG_BEATS_W-1:0] beats;
+    logic [   WR_BANK_W-1:0] share_bank;
     logic                    bank_free;
 
     assign to_page = PAGE_BEATS_W'(PAGE_BEATS) -
@@ -228,9 +229,9 @@ module msv_dma_wsched
 
     assign entry_burst_beats[e] = BURST_BEATS_W'(beats);
     assign entry_seg_end[e] = (beats == entry[e].seg_left);
-    assign entry_abort_hit[e] = cmd_dma_exp_abort_valid && entry_valid[e] && !entry_aborted[e] &&
-        (entry[e].kind == cmd_dma_exp_abort.kind) && (entry[e].bank == cmd_dma_exp_abort.bank);
-    assign bank_free = bank_room[wr_bank(entry[e].kind, entry[e].bank)];
+    assign share_bank = wr_bank(entry[e].kind, entry[e].bank);
+    assign entry_abort_hit[e] = exp_abort_banks[share_bank] && entry_valid[e] && !entry_aborted[e];
+    assign bank_free = bank_room[share_bank];
     assign req[e] = entry_valid[e] && !entry_issued[e] && !entry_aborted[e] &&
         !entry_abort_hit[e] && (entry[e].seg_left != '0) && bank_free;
     assign wsched_wr_stop[e] = entry_aborted[e] || entry_abort_hit[e];
