@@ -62,21 +62,31 @@ dma-lint:
 	$(DMA_SLANG) --top msv_xbuf -G WR_WORDS=4 rtl/msv_pkg.sv $(DMA_RAMS) rtl/ctrl/msv_xbuf.sv \
 	  rtl/ctrl/msv_xbuf_chk.sv
 
-# Write port share over memory latencies of 10 to 400 cycles on the default build, with long,
-# one-beat and mixed bursts. Each line gives the longest waits, turns and export spans, and a
-# latency whose run fails is marked late.
+# Write port share over memory latencies of 10 to 600 cycles on the default build, with long,
+# one-beat and mixed bursts, and at the response limit (447 and 448, responses after 448 and
+# 449 cycles). WRITE_ALLOW covers the latency up to the limit and is 256 beyond it, and three
+# latencies beyond the limit also run with WRITE_ALLOW 449 and 1000. Each line gives the longest
+# waits, turns and export spans and the stopped exports, and a run that fails is marked late.
 DMA_SHARE_MODES := long short mixed
+DMA_SHARE_LATENCIES := $(shell seq 10 10 600) 447 448
+DMA_SHARE_ALLOWS := 449 1000
+DMA_SHARE_ALLOW_LATENCIES := 448 559 599
 
 dma-share: $(DMA_BUILD)/default/tb_dma
-	@for mode in $(DMA_SHARE_MODES); do for lat in $$(seq 10 10 400); do \
+	@total=0; late=0; for mode in $(DMA_SHARE_MODES); do \
+	  runs="$(foreach l,$(DMA_SHARE_LATENCIES),$(l):0) $(foreach a,$(DMA_SHARE_ALLOWS),$(foreach l,$(DMA_SHARE_ALLOW_LATENCIES),$(l):$(a)))"; \
+	  for run in $$runs; do \
+	  lat=$${run%%:*}; allow=$${run##*:}; \
 	  if [ $$mode = long ]; then arg=; else arg=+share_$$mode; fi; \
-	  log=$(DMA_BUILD)/share.$$mode.$$lat.log; \
+	  if [ $$allow != 0 ]; then arg="$$arg +share_allow=$$allow"; fi; \
+	  log=$(DMA_BUILD)/share.$$mode.$$lat.$$allow.log; \
 	  $(DMA_BUILD)/default/tb_dma +share_latency=$$lat $$arg > $$log 2>&1; \
-	  line=$$(grep '^write share' $$log); \
-	  if [ -z "$$line" ]; then echo "L $$lat: no result line"; \
+	  line=$$(grep '^write share' $$log | tr '\n' ' '); \
+	  total=$$((total + 1)); \
+	  if [ -z "$$line" ]; then echo "L $$lat: no result line"; late=$$((late + 1)); \
 	  elif grep -q '^[0-9]* passed, 0 failed$$' $$log; then echo "$$line"; \
-	  else echo "late: $$line"; fi; \
-	done; done
+	  else echo "late: $$line"; grep '^FAIL' $$log | head -3; late=$$((late + 1)); fi; \
+	done; done; echo "dma-share: $$total runs, $$late late or without a result"; [ $$late -eq 0 ]
 
 # The share test with memory latencies of 256 and 400 cycles after the last beat, where one
 # tracker shared by every requester held up the port (K_MAX 8 build)

@@ -12,6 +12,7 @@ task automatic reset_dut(int unsigned cycles);
   pf_cancel_valid = 1'b0;
   exp_req_valid = 1'b0;
   exp_abort_valid = 1'b0;
+  exp_abort_banks = '0;
   rec_req_valid = 1'b0;
   foreach (xwr_valid[i]) xwr_valid[i] = 1'b0;
   repeat (cycles) @(posedge clk);
@@ -861,6 +862,97 @@ task automatic test_abort_unissued();
   mem_config(100, 100, 2, 8);
 endtask
 
+// Four export banks reach their reservation ends F in one cycle (spread 0), or in four
+// consecutive cycles (spread 1), and each is aborted in the cycle of its own F. Each export must
+// carry WRITE_OVERRUN and end at the later of F and the write response of its last issued burst,
+// which msv_cmd reads three cycles after that response, or from F for a stopped export. F moves
+// over 24 cycles so that last responses fall before, at and after it, and at least one must fall
+// in F + 1 to F + 3, which a queued abort used to lose.
+task automatic test_abort_together(int unsigned spread);
+  int unsigned  banks[4];
+  int unsigned  window;
+  int unsigned  stopped;
+  msv_exp_req_t r;
+  string        what;
+  banks  = '{2, 3, 4, 5};
+  window = 0;
+  stopped = 0;
+  what = (spread == 0) ? "reservation ends together" : "reservation ends in consecutive cycles";
+  mem_config(100, 100, 2, 8);
+  for (int unsigned kind = 1; kind < 3; kind++) begin
+    fill_xbuf(kind, 1'b0, xbuf_words(msv_export_e'(kind)));
+    fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
+  end
+  for (int unsigned offset = 0; offset < 24; offset++) begin
+    clear_written();
+    exp_rsps.delete();
+    end_aw_bank.delete();
+    foreach (end_b_seen[b]) begin
+      end_b_seen[b] = 0;
+      end_rsp_count[b] = 0;
+    end
+    end_clock = 0;
+    end_on = 1;
+    foreach (banks[i]) begin
+      r = big_exp(msv_export_e'(banks[i] / 2), 1'(banks[i] % 2), banks[i], 1'b0);
+      r.addr = (addr_t'(END_BASE + banks[i]) << 32) + 64'(4096 * $urandom_range(15));
+      expect_export(r);
+      send_exp(r);
+    end
+    wait_cycles(40 + offset);
+    foreach (banks[i]) begin
+      if (spread == 0 || i == 0) @(negedge clk);
+      exp_abort_banks = (spread == 0) ? 6'b111100 : 6'(1 << banks[i]);
+      xread_forbidden[banks[i]/2][banks[i]%2] = 1;
+      if (spread != 0) begin
+        @(negedge clk);
+        exp_abort_banks = '0;
+      end
+    end
+    if (spread == 0) begin
+      @(negedge clk);
+      exp_abort_banks = '0;
+    end
+    wait_count(RSP_EXP, 4, $sformatf("%s, offset %0d", what, offset));
+    end_on = 0;
+    foreach (banks[i]) begin
+      int unsigned b;
+      longint unsigned f;
+      longint unsigned want;
+      longint unsigned seen;
+      b = banks[i];
+      f = end_abort_cycle[b];
+      want = (end_b_seen[b] && end_b_last[b] > f) ? end_b_last[b] : f;
+      seen = end_rsp[b].stopped ? f : end_rsp_cycle[b] - 3;
+      if (seen < f) seen = f;
+      check(end_rsp_count[b] == 1 && end_rsp[b].overrun && !end_rsp[b].bus_error, $sformatf(
+            "%s, offset %0d: bank %0d answered %0d times, overrun %0d", what, offset, b,
+            end_rsp_count[b], end_rsp[b].overrun));
+      check(seen == want, $sformatf(
+            "%s, offset %0d: bank %0d ends at F %0s %0d, its last response at F %0s %0d",
+            what, offset, b, (seen >= f) ? "+" : "-", (seen >= f) ? seen - f : f - seen,
+            (want >= f) ? "+" : "-", (want >= f) ? want - f : f - want));
+      if (!end_rsp[b].stopped) begin
+        check(end_b_seen[b] && end_rsp_cycle[b] == end_b_last[b] + 3, $sformatf(
+              "%s, offset %0d: bank %0d answered %0d cycles after its last write response",
+              what, offset, b, end_rsp_cycle[b] - end_b_last[b]));
+      end else begin
+        stopped++;
+      end
+      if (end_b_seen[b] && end_b_last[b] > f && end_b_last[b] <= f + 3) window++;
+    end
+    check_written(what, 0);
+    foreach (banks[i]) xread_forbidden[banks[i]/2][banks[i]%2] = 0;
+  end
+  $display("%s: %0d of 96 exports stopped, %0d ended on a response in F + 1 to F + 3", what,
+           stopped, window);
+  check(window != 0 && stopped != 0, $sformatf(
+        "%s: %0d stopped exports and %0d last responses in F + 1 to F + 3, want both", what,
+        stopped, window));
+  check(xread_bad == 0, $sformatf("%s: %0d export buffer reads after an abort", what, xread_bad));
+  mem_config(100, 100, 2, 8);
+endtask
+
 // Reset in mid-traffic, then a request in the first cycle after reset
 task automatic test_reset();
   addr_t a;
@@ -937,9 +1029,12 @@ endfunction
 
 // Six export banks and the record slot keep the write port busy while memory answers every
 // write L cycles after its last beat (a response latency of L + 1 from the last beat's handshake
-// to the response's), with AWREADY and WREADY high. Every export burst must end within its turn
-// of 112 cycles and within the span that the drain bound books for it, and no bank may hold more
-// than its share of the tracker.
+// to the response's), with AWREADY and WREADY high. WRITE_ALLOW covers that latency up to the
+// response limit and is 256 beyond it, unless +share_allow gives it. Every
+// export burst must end within its turn of 112 cycles and no bank may hold more than its share
+// of the tracker. Up to the response limit every export must answer by its reservation end and
+// every burst within the span that the drain bound books for it. Beyond the limit an export
+// open at its reservation end is aborted there and must end as a stopped export does.
 task automatic test_write_share(int unsigned latency, share_mode_e mode, int unsigned run);
   bit busy[SHARE_REC];
   bit stop;
@@ -949,11 +1044,9 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   int unsigned bad;
   longint unsigned start;
   string what;
-  int slow;
   int burst_over;
   int export_over;
-  int plain_burst_over;
-  int plain_export_over;
+  bit beyond;
   what = $sformatf("write share L %0d %s bursts", latency,
                    (mode == SHARE_LONG) ? "long" : (mode == SHARE_SHORT) ? "short" : "mixed");
   clear_written();
@@ -962,6 +1055,13 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   mem_config(100, 100, 2, 8);
   u_mem.b_lat_min = latency;
   u_mem.b_lat_max = latency;
+  if (!$value$plusargs("share_allow=%d", share_allow)) begin
+    share_allow = (latency + 1 > 256 && latency + 1 <= SHARE_RESPONSE_MAX) ? latency + 1 : 256;
+  end
+  share_aborts = 0;
+  share_end_bad = 0;
+  share_stop_late_max = 0;
+  foreach (share_exp_open[s]) share_exp_open[s] = 0;
   share_aw_stream.delete();
   foreach (share_wait_max[s]) share_wait_max[s] = 0;
   foreach (share_turn_max[s]) share_turn_max[s] = 0;
@@ -1015,7 +1115,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
           r = exp_rsps.pop_front();
           busy[r.slot] = 0;
           answered++;
-          if (r.overrun || r.bus_error || r.slot >= SHARE_REC) bad++;
+          if (r.bus_error || r.slot >= SHARE_REC) bad++;
         end
         if (cycle - start < run) begin
           for (int unsigned s = 0; s < SHARE_REC; s++) begin
@@ -1034,9 +1134,10 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   wait_count(RSP_REC, records, $sformatf("%s records", what));
   share_on = 0;
 
-  slow = (share_resp_max > SHARE_RESPONSE_MAX) ? int'(share_resp_max - SHARE_RESPONSE_MAX) : 0;
-  share_excess(share_resp_max, slow, burst_over, export_over);
-  share_excess(share_resp_max, 0, plain_burst_over, plain_export_over);
+  exp_abort_banks = '0;
+  foreach (xread_forbidden[k, b]) xread_forbidden[k][b] = 0;
+  beyond = share_resp_max > SHARE_RESPONSE_MAX || share_resp_max > share_allow;
+  share_excess(share_resp_max, burst_over, export_over);
 
   $display("%s: %0d export and %0d record bursts in %0d cycles, responses %0d to %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), longest turn %0d %0d %0d %0d %0d %0d, most outstanding %0d %0d %0d %0d %0d %0d and %0d, %0d exports, span over 112 x j %0d, export over 112 x N + R + 3 %0d, %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
            what, share_bursts.sum() - share_bursts[SHARE_REC], share_bursts[SHARE_REC],
@@ -1046,27 +1147,39 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
            share_turn_max[3], share_turn_max[4], share_turn_max[5], share_open_max[0],
            share_open_max[1], share_open_max[2], share_open_max[3], share_open_max[4],
            share_open_max[5], share_open_max[SHARE_REC], share_export_bursts.size(),
-           plain_burst_over, plain_export_over, share_idle, share_busy, share_gap_max,
+           burst_over, export_over, share_idle, share_busy, share_gap_max,
            share_spacing_max, share_ready_sum / share_cycle,
            (share_ready_sum * 100 / share_cycle) % 100, share_all_ready);
+  $display("%s: WRITE_ALLOW %0d, %0d exports stopped at their reservation end, the latest ending %0d cycles after it",
+           what, share_allow, share_aborts, share_stop_late_max);
   check(answered == exports && bad == 0, $sformatf(
-        "%s: %0d of %0d exports answered, %0d with an overrun or bus error",
-        what, answered, exports, bad));
+        "%s: %0d of %0d exports answered, %0d with a bus error", what, answered, exports, bad));
   check(share_late == 0, $sformatf(
         "%s: %0d export bursts took more than a turn of %0d cycles", what, share_late,
         SHARE_WAIT_MAX));
   check(share_over == 0, $sformatf(
         "%s: a bank or the records went %0d times above their share", what, share_over));
-  check(share_export_bursts.size() != 0 && burst_over <= 0 && export_over <= 0, $sformatf(
-        "%s: bursts end up to %0d cycles and exports answer up to %0d cycles after their bound (%0d cycles per share above R = %0d)",
-        what, burst_over, export_over, slow, SHARE_RESPONSE_MAX));
+  check(share_end_bad == 0, $sformatf(
+        "%s: %0d exports ended otherwise than at their reservation end or last response", what,
+        share_end_bad));
+  if (!beyond) begin
+    check(share_aborts == 0 && share_export_bursts.size() != 0 && burst_over <= 0 &&
+          export_over <= 0, $sformatf(
+          "%s: %0d exports open at their reservation end, bursts end up to %0d cycles and exports answer up to %0d cycles after their bound",
+          what, share_aborts, burst_over, export_over));
+  end else begin
+    check(share_stop_late_max <= int'(SHARE_STOP_BEATS + share_resp_max), $sformatf(
+          "%s: a stopped export ends %0d cycles after its reservation end, %0d allowed", what,
+          share_stop_late_max, SHARE_STOP_BEATS + share_resp_max));
+  end
   clear_written();
   mem_config(100, 100, 2, 8);
 endtask
 
 // The share test at the response limit of the drain bound and beyond it, with the longest
-// bursts of the build and with one-beat bursts. At the limit every export must keep the drain
-// bound, and beyond it each full share of bursts may add the latency above the limit.
+// bursts of the build, one-beat and mixed bursts. At the limit every export must keep the drain
+// bound, and beyond it a stopped export must end by its reservation end plus 20 cycles and the
+// response latency.
 task automatic test_write_share_limit();
   int unsigned latency[2];
   latency[0] = SHARE_RESPONSE_MAX - 1;
@@ -1117,6 +1230,14 @@ initial begin
     $finish;
   end
 
+  // Only the reservation end tests
+  if ($test$plusargs("abort_together")) begin
+    test_abort_together(0);
+    test_abort_together(1);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
   check_idle_after_reset("first reset");
   test_desc();
   test_prefetch(6, 0);
@@ -1149,6 +1270,8 @@ initial begin
   test_overrun(EXPORT_U, 1'b1, STALL_AW, 1'b1);
   test_bus_error_rings();
   test_abort_unissued();
+  test_abort_together(0);
+  test_abort_together(1);
   test_reset();
   test_write_shares();
   check(u_mem.errors == 0, $sformatf("memory model saw %0d protocol errors", u_mem.errors));

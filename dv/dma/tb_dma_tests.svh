@@ -98,6 +98,46 @@ always @(posedge clk) begin
   end
 end
 
+// Reservation ends of several export banks. Each bank writes to its own region (0x20 plus kind
+// times two plus bank in address bits 39:32) and answers on the slot of the same number. We log
+// the last write response of every bank, its abort and its export response, in cycles counted
+// at the clock edge that samples them.
+localparam int unsigned END_BASE = 'h20;
+localparam int unsigned END_BANKS = msv_dma_pkg::WR_BANKS;
+
+bit end_on = 0;
+longint unsigned end_clock = 0;
+int unsigned end_aw_bank[$];
+longint unsigned end_b_last[END_BANKS];
+bit end_b_seen[END_BANKS];
+longint unsigned end_abort_cycle[END_BANKS];
+longint unsigned end_rsp_cycle[END_BANKS];
+msv_exp_rsp_t end_rsp[END_BANKS];
+int unsigned end_rsp_count[END_BANKS];
+
+always @(posedge clk) begin
+  if (rst_n && end_on) begin
+    if (axi_awvalid && axi_awready) end_aw_bank.push_back(int'(axi_awaddr[39:32]) - END_BASE);
+    if (axi_bvalid && axi_bready && end_aw_bank.size() != 0) begin
+      int unsigned b;
+      b = end_aw_bank.pop_front();
+      if (b < END_BANKS) begin
+        end_b_last[b] = end_clock;
+        end_b_seen[b] = 1;
+      end
+    end
+    for (int unsigned b = 0; b < END_BANKS; b++) begin
+      if (exp_abort_banks[b]) end_abort_cycle[b] = end_clock;
+    end
+    if (exp_rsp_valid && exp_rsp.slot < END_BANKS) begin
+      end_rsp_cycle[exp_rsp.slot] = end_clock;
+      end_rsp[exp_rsp.slot] = exp_rsp;
+      end_rsp_count[exp_rsp.slot]++;
+    end
+    end_clock++;
+  end
+end
+
 // Write port share. Every export bank writes to its own 4 GB region (stream 0 to 5 is kind
 // times two plus bank, as its tracker share) and records to region 6. A burst of an export is
 // next in its export from the export request or from the last beat of the export's previous
@@ -105,8 +145,7 @@ end
 // may go on two cycles after the response of its oldest burst, so its turn runs from the later
 // of the two. Every burst must end within one turn of 112 cycles, and burst j of an export
 // within 112 × j cycles of its request while responses come within SHARE_RESPONSE_MAX of
-// their last beat. Slower responses R add R − SHARE_RESPONSE_MAX for every further share's
-// worth of bursts (interface specification, section Exports).
+// their last beat (interface specification, section Exports).
 localparam int unsigned SHARE_STREAMS = 7;
 localparam int unsigned SHARE_REC = 6;
 localparam int unsigned SHARE_BASE = 'h10;
@@ -153,6 +192,92 @@ int unsigned share_span_stream[$];
 int unsigned share_export_bursts[$];
 int unsigned share_export_cycles[$];
 
+// Reservation ends of the share exports, formed as msv_cmd forms them. The producer finished
+// two cycles before the request was taken, F = finish + 112 × N + WRITE_ALLOW, and an export
+// that has not answered by F is aborted in F. A stopped export must end at the later of F and
+// the response of its last issued burst, and that burst's last beat leaves by F + 20.
+localparam int unsigned SHARE_REQUEST_DELAY = 2;
+localparam int unsigned SHARE_STOP_BEATS = 20;
+
+int unsigned share_allow = 256;
+longint unsigned share_exp_end[SHARE_REC];
+bit share_exp_open[SHARE_REC];
+bit share_exp_aborted[SHARE_REC];
+longint unsigned share_exp_b_last[SHARE_REC];
+bit share_exp_b_seen[SHARE_REC];
+int unsigned share_aborts = 0;
+int unsigned share_end_bad = 0;
+int share_stop_late_max = 0;
+
+// Bursts of an export, from its segments as the interface specification cuts them
+function automatic int unsigned segment_bursts(addr_t a, int unsigned beats);
+  int unsigned n;
+  n = 0;
+  while (beats != 0) begin
+    int unsigned c;
+    c = (4096 - int'(a % 4096)) / 32;
+    if (c > 16) c = 16;
+    if (c > beats) c = beats;
+    a += 32 * c;
+    beats -= c;
+    n++;
+  end
+  return n;
+endfunction
+
+function automatic int unsigned spec_bursts(msv_exp_req_t r);
+  int unsigned n;
+  int unsigned k;
+  int unsigned m;
+  int unsigned t;
+  k = int'(r.k);
+  m = int'(r.m);
+  t = int'(r.t);
+  n = 0;
+  case (r.kind)
+    EXPORT_GRAM: n = segment_bursts(r.addr, (k * (k + 1) + 7) / 8);
+    EXPORT_SV: begin
+      if (r.want_sigma) n += segment_bursts(r.addr, (t + 3) / 4);
+      if (r.want_v) begin
+        for (int unsigned c = 0; c < t; c++) begin
+          n += segment_bursts(r.addr + 256 + 32 * ((k + 3) / 4) * c, (k + 3) / 4);
+        end
+      end
+    end
+    default: begin
+      if (r.u_int16) begin
+        n = segment_bursts(r.addr, 1);
+        for (int unsigned c = 0; c < t; c++) begin
+          n += segment_bursts(r.addr + 32 + longint'(r.pitch) * c, (m + 7) / 8);
+        end
+      end else begin
+        for (int unsigned c = 0; c < t; c++) begin
+          n += segment_bursts(r.addr + longint'(r.pitch) * c, (m + 3) / 4);
+        end
+      end
+    end
+  endcase
+  return n;
+endfunction
+
+// msv_cmd's abort of every share export still open at its reservation end, in that cycle
+always @(negedge clk) begin
+  if (rst_n && share_on) begin
+    logic [msv_dma_pkg::WR_BANKS-1:0] banks;
+    banks = '0;
+    for (int unsigned s = 0; s < SHARE_REC; s++) begin
+      if (share_exp_open[s] && !share_exp_aborted[s] && share_cycle + 1 == share_exp_end[s] &&
+          !(exp_rsp_valid && exp_rsp.slot == SLOT_W'(s))) begin
+        banks[s] = 1'b1;
+        share_exp_aborted[s] = 1;
+        share_aborts++;
+        xread_forbidden[s/2][s%2] = 1;
+      end
+    end
+    exp_abort_banks = banks;
+  end
+end
+
 function automatic int unsigned share_stream(logic [ADDR_W-1:0] a);
   return int'(a[39:32]) - SHARE_BASE;
 endfunction
@@ -172,6 +297,11 @@ always @(posedge clk) begin
       share_next[s] = share_cycle;
       share_exp_start[s] = share_cycle;
       share_exp_bursts[s] = 0;
+      share_exp_end[s] = share_cycle - SHARE_REQUEST_DELAY + SHARE_WAIT_MAX * spec_bursts(exp_req) +
+          share_allow;
+      share_exp_open[s] = 1;
+      share_exp_aborted[s] = 0;
+      share_exp_b_seen[s] = 0;
     end
     if (rec_req_valid && rec_req_ready) share_next[SHARE_REC] = share_cycle;
     if (axi_awvalid && axi_awready) begin
@@ -195,10 +325,39 @@ always @(posedge clk) begin
       if (r > share_resp_max) share_resp_max = r;
       share_b_cycle[s].push_back(share_cycle);
       share_open[s]--;
+      if (s < SHARE_REC) begin
+        share_exp_b_last[s] = share_cycle;
+        share_exp_b_seen[s] = 1;
+      end
     end
     if (exp_rsp_valid && exp_rsp.slot < SHARE_REC) begin
-      share_export_bursts.push_back(share_exp_bursts[exp_rsp.slot]);
-      share_export_cycles.push_back(int'(share_cycle - share_exp_start[exp_rsp.slot]));
+      int unsigned s;
+      longint unsigned f;
+      s = int'(exp_rsp.slot);
+      f = share_exp_end[s];
+      share_export_bursts.push_back(share_exp_bursts[s]);
+      share_export_cycles.push_back(int'(share_cycle - share_exp_start[s]));
+      share_exp_open[s] = 0;
+      if (share_exp_aborted[s]) begin
+        longint unsigned want;
+        longint unsigned seen;
+        // The end msv_cmd takes: F for a stopped export, else its last response three cycles back
+        want = (share_exp_b_seen[s] && share_exp_b_last[s] > f) ? share_exp_b_last[s] : f;
+        seen = exp_rsp.stopped ? f : share_cycle - 3;
+        if (seen < f) seen = f;
+        if (!exp_rsp.overrun || seen != want ||
+            (!exp_rsp.stopped && !(share_exp_b_seen[s] && share_exp_b_last[s] + 3 == share_cycle)))
+        begin
+          share_end_bad++;
+          $display("FAIL @%0d: stream %0d stopped at F ends at F + %0d, its last response at F + %0d, overrun %0d",
+                   cycle, s, seen - f, want - f, exp_rsp.overrun);
+        end
+        if (int'(want - f) > share_stop_late_max) share_stop_late_max = int'(want - f);
+      end else if (share_cycle > f || exp_rsp.overrun) begin
+        share_end_bad++;
+        $display("FAIL @%0d: stream %0d answered %0d cycles after its reservation end, overrun %0d",
+                 cycle, s, share_cycle - f, exp_rsp.overrun);
+      end
     end
 
     // Ready requesters, and W cycles without a beat while a burst is ready or queued
@@ -266,27 +425,20 @@ always @(posedge clk) begin
 end
 
 // Longest excess of the export spans over their bounds, for response latency r. Burst j must
-// end within 112 × j cycles of its request plus slow cycles for each full share of bursts before
-// it, and the export must answer within its last burst's bound plus r and the three cycles from
-// the response.
-function automatic void share_excess(int unsigned r, int slow, output int burst_over,
-                                     output int export_over);
+// end within 112 × j cycles of its request, and the export must answer within its last burst's
+// bound plus r and the three cycles from the response.
+function automatic void share_excess(int unsigned r, output int burst_over, output int export_over);
   burst_over  = -1000000;
   export_over = -1000000;
   foreach (share_span_index[i]) begin
-    int unsigned j;
     int over;
-    j = share_span_index[i];
-    over = int'(share_span_cycles[i]) - int'(SHARE_WAIT_MAX * j) -
-        int'((j - 1) / msv_dma_pkg::WR_BANK_SHARE) * slow;
+    over = int'(share_span_cycles[i]) - int'(SHARE_WAIT_MAX * share_span_index[i]);
     if (over > burst_over) burst_over = over;
   end
   foreach (share_export_bursts[i]) begin
-    int unsigned n;
     int over;
-    n = share_export_bursts[i];
-    over = int'(share_export_cycles[i]) - int'(SHARE_WAIT_MAX * n) -
-        int'((n - 1) / msv_dma_pkg::WR_BANK_SHARE) * slow - int'(r) - 3;
+    over = int'(share_export_cycles[i]) - int'(SHARE_WAIT_MAX * share_export_bursts[i]) -
+        int'(r) - 3;
     if (over > export_over) export_over = over;
   end
 endfunction
