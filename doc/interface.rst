@@ -665,9 +665,9 @@ A requester joins the round in the cycle in which it has a burst to send
 and a free entry of its write tracker share. The export is requested
 from the write port two cycles after the producer's finish, and it joins
 the round in the next cycle. When producers of several export kinds
-finish in one cycle, their requests follow one a cycle (GRAM, then SIGMA
-and V, then U), so an export joins the round at most five cycles after
-its producer's finish. With ``axi_awready`` and
+finish in one cycle, their requests follow two cycles apart (GRAM, then
+SIGMA and V, then U), so an export joins the round at most seven cycles
+after its producer's finish. With ``axi_awready`` and
 ``axi_wready`` high, a requester's burst sends its last beat at most 100
 cycles after the requester joins the round. That is its grant, two
 cycles through the data path (the buffer read and the output queue), five
@@ -705,9 +705,9 @@ j ≤ 5, since each burst takes at most one turn after the one before it,
 and E(j) = max(E(j − 1) + 100, E(j − 5) + 550) for j > 5, since burst
 j waits at most 448 + 2 cycles for the entry of burst j − 5 and then one
 turn. This gives E(5k + r) = 100 × r + 550 × k ≤ 112 × j − 12 for
-1 ≤ r ≤ 5. The export joins the round at most five cycles after the
+1 ≤ r ≤ 5. The export joins the round at most seven cycles after the
 producer's finish, so its last response arrives by the finish plus 112 × N
-− 7 + WRITE_ALLOW, which is four cycles ahead of the F − 3 that
+− 5 + WRITE_ALLOW, which is two cycles ahead of the F − 3 that
 completion needs (see below). At the reset value of 256, memory that
 answers every write within 256 cycles with ``axi_awready`` and
 ``axi_wready`` high never causes WRITE_OVERRUN. ``make dma-share``
