@@ -12,6 +12,7 @@ task automatic reset_dut(int unsigned cycles);
   pf_cancel_valid = 1'b0;
   exp_req_valid = 1'b0;
   exp_abort_valid = 1'b0;
+  exp_abort_banks = '0;
   rec_req_valid = 1'b0;
   foreach (xwr_valid[i]) xwr_valid[i] = 1'b0;
   repeat (cycles) @(posedge clk);
@@ -486,36 +487,40 @@ task automatic test_abort_fast();
   mem_config(100, 100, 2, 8);
 endtask
 
-// Descriptors and channel rows at once, with read data of the two IDs interleaved beat by beat
+// Descriptors and channel rows at once, with read data of the two IDs interleaved beat by beat.
+// The K_MAX 8 build reads rows of one beat, so only a descriptor burst can be split, and one
+// round may by chance see no switch. Rounds are repeated, up to four, until one is seen.
 task automatic test_interleave();
   addr_t daddr[12];
   addr_t a;
   int unsigned switches_before;
-  free_rows();
-  desc_rsps.delete();
-  pf_rsps.delete();
   mem_config(100, 100, 20, 40);
   switches_before = u_mem.r_switches;
-  for (int unsigned i = 0; i < 12; i++) begin
-    daddr[i] = rand_addr(64) + 64'hb_0000_0000;
-    for (int unsigned b = 0; b < 64; b++) u_mem.mem[daddr[i]+b] = 8'($urandom);
+  for (int unsigned round = 0; round < 4 && u_mem.r_switches == switches_before; round++) begin
+    free_rows();
+    desc_rsps.delete();
+    pf_rsps.delete();
+    for (int unsigned i = 0; i < 12; i++) begin
+      daddr[i] = rand_addr(64) + 64'hb_0000_0000;
+      for (int unsigned b = 0; b < 64; b++) u_mem.mem[daddr[i]+b] = 8'($urandom);
+    end
+    a = rand_addr(4096) + 64'hc_0000_0000;
+    own_rows(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0);
+    fork
+      for (int unsigned i = 0; i < 12; i++) send_desc(i % 4, daddr[i]);
+      send_pf(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0, 3);
+    join
+    wait_count(RSP_DESC, 12, "interleave descriptors");
+    wait_count(RSP_PF, 1, "interleave prefetch");
+    foreach (desc_rsps[i]) begin
+      logic [511:0] want;
+      for (int unsigned b = 0; b < 64; b++) want[8*b+:8] = u_mem.mem[daddr[i]+b];
+      check(desc_rsps[i].desc == want && !desc_rsps[i].bus_error &&
+            desc_rsps[i].ring == RING_W'(i % 4), $sformatf("interleave descriptor %0d", i));
+    end
+    if (pf_rsps.size() == 1) check(!pf_rsps[0].bus_error, "interleave prefetch without error");
+    check_rows("interleave prefetch", 2, M_MAX);
   end
-  a = rand_addr(4096) + 64'hc_0000_0000;
-  own_rows(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0);
-  fork
-    for (int unsigned i = 0; i < 12; i++) send_desc(i % 4, daddr[i]);
-    send_pf(2, a, 32 * ROW_BEATS_MAX, M_MAX, K_MAX, 0, 3);
-  join
-  wait_count(RSP_DESC, 12, "interleave descriptors");
-  wait_count(RSP_PF, 1, "interleave prefetch");
-  foreach (desc_rsps[i]) begin
-    logic [511:0] want;
-    for (int unsigned b = 0; b < 64; b++) want[8*b+:8] = u_mem.mem[daddr[i]+b];
-    check(desc_rsps[i].desc == want && !desc_rsps[i].bus_error && desc_rsps[i].ring == RING_W'(i % 4),
-          $sformatf("interleave descriptor %0d", i));
-  end
-  if (pf_rsps.size() == 1) check(!pf_rsps[0].bus_error, "interleave prefetch without error");
-  check_rows("interleave prefetch", 2, M_MAX);
   check(u_mem.r_switches > switches_before, $sformatf(
         "interleave: %0d switches of ID inside a burst", u_mem.r_switches - switches_before));
   mem_config(100, 100, 2, 8);
@@ -857,6 +862,97 @@ task automatic test_abort_unissued();
   mem_config(100, 100, 2, 8);
 endtask
 
+// Four export banks reach their reservation ends F in one cycle (spread 0), or in four
+// consecutive cycles (spread 1), and each is aborted in the cycle of its own F. Each export must
+// carry WRITE_OVERRUN and end at the later of F and the write response of its last issued burst,
+// which msv_cmd reads three cycles after that response, or from F for a stopped export. F moves
+// over 24 cycles so that last responses fall before, at and after it, and at least one must fall
+// in F + 1 to F + 3, which a queued abort used to lose.
+task automatic test_abort_together(int unsigned spread);
+  int unsigned  banks[4];
+  int unsigned  window;
+  int unsigned  stopped;
+  msv_exp_req_t r;
+  string        what;
+  banks  = '{2, 3, 4, 5};
+  window = 0;
+  stopped = 0;
+  what = (spread == 0) ? "reservation ends together" : "reservation ends in consecutive cycles";
+  mem_config(100, 100, 2, 8);
+  for (int unsigned kind = 1; kind < 3; kind++) begin
+    fill_xbuf(kind, 1'b0, xbuf_words(msv_export_e'(kind)));
+    fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
+  end
+  for (int unsigned offset = 0; offset < 24; offset++) begin
+    clear_written();
+    exp_rsps.delete();
+    end_aw_bank.delete();
+    foreach (end_b_seen[b]) begin
+      end_b_seen[b] = 0;
+      end_rsp_count[b] = 0;
+    end
+    end_clock = 0;
+    end_on = 1;
+    foreach (banks[i]) begin
+      r = big_exp(msv_export_e'(banks[i] / 2), 1'(banks[i] % 2), banks[i], 1'b0);
+      r.addr = (addr_t'(END_BASE + banks[i]) << 32) + 64'(4096 * $urandom_range(15));
+      expect_export(r);
+      send_exp(r);
+    end
+    wait_cycles(40 + offset);
+    foreach (banks[i]) begin
+      if (spread == 0 || i == 0) @(negedge clk);
+      exp_abort_banks = (spread == 0) ? 6'b111100 : 6'(1 << banks[i]);
+      xread_forbidden[banks[i]/2][banks[i]%2] = 1;
+      if (spread != 0) begin
+        @(negedge clk);
+        exp_abort_banks = '0;
+      end
+    end
+    if (spread == 0) begin
+      @(negedge clk);
+      exp_abort_banks = '0;
+    end
+    wait_count(RSP_EXP, 4, $sformatf("%s, offset %0d", what, offset));
+    end_on = 0;
+    foreach (banks[i]) begin
+      int unsigned b;
+      longint unsigned f;
+      longint unsigned want;
+      longint unsigned seen;
+      b = banks[i];
+      f = end_abort_cycle[b];
+      want = (end_b_seen[b] && end_b_last[b] > f) ? end_b_last[b] : f;
+      seen = end_rsp[b].stopped ? f : end_rsp_cycle[b] - 3;
+      if (seen < f) seen = f;
+      check(end_rsp_count[b] == 1 && end_rsp[b].overrun && !end_rsp[b].bus_error, $sformatf(
+            "%s, offset %0d: bank %0d answered %0d times, overrun %0d", what, offset, b,
+            end_rsp_count[b], end_rsp[b].overrun));
+      check(seen == want, $sformatf(
+            "%s, offset %0d: bank %0d ends at F %0s %0d, its last response at F %0s %0d",
+            what, offset, b, (seen >= f) ? "+" : "-", (seen >= f) ? seen - f : f - seen,
+            (want >= f) ? "+" : "-", (want >= f) ? want - f : f - want));
+      if (!end_rsp[b].stopped) begin
+        check(end_b_seen[b] && end_rsp_cycle[b] == end_b_last[b] + 3, $sformatf(
+              "%s, offset %0d: bank %0d answered %0d cycles after its last write response",
+              what, offset, b, end_rsp_cycle[b] - end_b_last[b]));
+      end else begin
+        stopped++;
+      end
+      if (end_b_seen[b] && end_b_last[b] > f && end_b_last[b] <= f + 3) window++;
+    end
+    check_written(what, 0);
+    foreach (banks[i]) xread_forbidden[banks[i]/2][banks[i]%2] = 0;
+  end
+  $display("%s: %0d of 96 exports stopped, %0d ended on a response in F + 1 to F + 3", what,
+           stopped, window);
+  check(window != 0 && stopped != 0, $sformatf(
+        "%s: %0d stopped exports and %0d last responses in F + 1 to F + 3, want both", what,
+        stopped, window));
+  check(xread_bad == 0, $sformatf("%s: %0d export buffer reads after an abort", what, xread_bad));
+  mem_config(100, 100, 2, 8);
+endtask
+
 // Reset in mid-traffic, then a request in the first cycle after reset
 task automatic test_reset();
   addr_t a;
@@ -892,16 +988,25 @@ task automatic test_reset();
   test_exports(1, 0);
 endtask
 
-// Latencies of the share test in the main sequence. Slower memory holds the port up on the
-// write tracker (make dma-share-slow).
+// Latencies of the share test in the main sequence, for memory that answers within a turn.
+// make dma-share-slow runs slower memory, and test_write_share_limit the response limit.
 localparam int unsigned SHARE_LATENCIES[2] = '{10, 100};
 
-// One export of a stream of the write port share test, with the longest bursts the build
-// allows or with bursts of one beat
-function automatic msv_exp_req_t share_exp(int unsigned stream, bit short_bursts);
+// Burst lengths of the share test: the longest the build allows, one beat, or one beat for the
+// U export of bank 1 (K_MAX bursts) among the longest of the other banks
+typedef enum int unsigned {
+  SHARE_LONG,
+  SHARE_SHORT,
+  SHARE_MIXED
+} share_mode_e;
+
+// One export of a stream of the write port share test
+function automatic msv_exp_req_t share_exp(int unsigned stream, share_mode_e mode);
+  bit short_bursts;
   msv_exp_req_t r;
   int unsigned  k;
   int unsigned  m;
+  short_bursts = (mode == SHARE_SHORT) || ((mode == SHARE_MIXED) && (stream == 5));
   r = '0;
   r.slot = SLOT_W'(stream);
   r.kind = msv_export_e'(stream / 2);
@@ -923,9 +1028,14 @@ function automatic msv_exp_req_t share_exp(int unsigned stream, bit short_bursts
 endfunction
 
 // Six export banks and the record slot keep the write port busy while memory answers every
-// write L cycles after its last beat, with AWREADY and WREADY high. Every export burst must end
-// within 112 cycles of becoming next in its export, which is the turn the drain bound counts.
-task automatic test_write_share(int unsigned latency, bit short_bursts, int unsigned run);
+// write L cycles after its last beat (a response latency of L + 1 from the last beat's handshake
+// to the response's), with AWREADY and WREADY high. WRITE_ALLOW covers that latency up to the
+// response limit and is 256 beyond it, unless +share_allow gives it. Every
+// export burst must end within its turn of 112 cycles and no bank may hold more than its share
+// of the tracker. Up to the response limit every export must answer by its reservation end and
+// every burst within the span that the drain bound books for it. Beyond the limit an export
+// open at its reservation end is aborted there and must end as a stopped export does.
+task automatic test_write_share(int unsigned latency, share_mode_e mode, int unsigned run);
   bit busy[SHARE_REC];
   bit stop;
   int unsigned exports;
@@ -934,16 +1044,41 @@ task automatic test_write_share(int unsigned latency, bit short_bursts, int unsi
   int unsigned bad;
   longint unsigned start;
   string what;
-  what = $sformatf("write share L %0d %s bursts", latency, short_bursts ? "short" : "long");
+  int burst_over;
+  int export_over;
+  bit beyond;
+  what = $sformatf("write share L %0d %s bursts", latency,
+                   (mode == SHARE_LONG) ? "long" : (mode == SHARE_SHORT) ? "short" : "mixed");
   clear_written();
   exp_rsps.delete();
   rec_rsps.delete();
   mem_config(100, 100, 2, 8);
   u_mem.b_lat_min = latency;
   u_mem.b_lat_max = latency;
+  if (!$value$plusargs("share_allow=%d", share_allow)) begin
+    share_allow = (latency + 1 > 256 && latency + 1 <= SHARE_RESPONSE_MAX) ? latency + 1 : 256;
+  end
+  share_aborts = 0;
+  share_end_bad = 0;
+  share_stop_late_max = 0;
+  foreach (share_exp_open[s]) share_exp_open[s] = 0;
   share_aw_stream.delete();
   foreach (share_wait_max[s]) share_wait_max[s] = 0;
+  foreach (share_turn_max[s]) share_turn_max[s] = 0;
   foreach (share_bursts[s]) share_bursts[s] = 0;
+  foreach (share_open[s]) share_open[s] = 0;
+  foreach (share_open_max[s]) share_open_max[s] = 0;
+  foreach (share_b_cycle[s]) share_b_cycle[s].delete();
+  share_b_stream.delete();
+  share_b_last.delete();
+  share_span_index.delete();
+  share_span_cycles.delete();
+  share_span_stream.delete();
+  share_export_bursts.delete();
+  share_export_cycles.delete();
+  share_over = 0;
+  share_resp_min = 0;
+  share_resp_max = 0;
   share_late = 0;
   share_beat = 0;
   share_gap = 0;
@@ -980,13 +1115,13 @@ task automatic test_write_share(int unsigned latency, bit short_bursts, int unsi
           r = exp_rsps.pop_front();
           busy[r.slot] = 0;
           answered++;
-          if (r.overrun || r.bus_error || r.slot >= SHARE_REC) bad++;
+          if (r.bus_error || r.slot >= SHARE_REC) bad++;
         end
         if (cycle - start < run) begin
           for (int unsigned s = 0; s < SHARE_REC; s++) begin
             if (!busy[s]) begin
               busy[s] = 1;
-              send_exp(share_exp(s, short_bursts));
+              send_exp(share_exp(s, mode));
               exports++;
             end
           end
@@ -999,20 +1134,64 @@ task automatic test_write_share(int unsigned latency, bit short_bursts, int unsi
   wait_count(RSP_REC, records, $sformatf("%s records", what));
   share_on = 0;
 
-  $display("%s: %0d export and %0d record bursts in %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
+  exp_abort_banks = '0;
+  foreach (xread_forbidden[k, b]) xread_forbidden[k][b] = 0;
+  beyond = share_resp_max > SHARE_RESPONSE_MAX || share_resp_max > share_allow;
+  share_excess(share_resp_max, burst_over, export_over);
+
+  $display("%s: %0d export and %0d record bursts in %0d cycles, responses %0d to %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), longest turn %0d %0d %0d %0d %0d %0d, most outstanding %0d %0d %0d %0d %0d %0d and %0d, %0d exports, span over 112 x j %0d, export over 112 x N + R + 3 %0d, %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
            what, share_bursts.sum() - share_bursts[SHARE_REC], share_bursts[SHARE_REC],
-           share_cycle, share_wait_max[0], share_wait_max[1], share_wait_max[2],
-           share_wait_max[3], share_wait_max[4], share_wait_max[5], share_wait_max[SHARE_REC],
-           share_idle, share_busy, share_gap_max, share_spacing_max,
-           share_ready_sum / share_cycle, (share_ready_sum * 100 / share_cycle) % 100,
-           share_all_ready);
+           share_cycle, share_resp_min, share_resp_max, share_wait_max[0], share_wait_max[1],
+           share_wait_max[2], share_wait_max[3], share_wait_max[4], share_wait_max[5],
+           share_wait_max[SHARE_REC], share_turn_max[0], share_turn_max[1], share_turn_max[2],
+           share_turn_max[3], share_turn_max[4], share_turn_max[5], share_open_max[0],
+           share_open_max[1], share_open_max[2], share_open_max[3], share_open_max[4],
+           share_open_max[5], share_open_max[SHARE_REC], share_export_bursts.size(),
+           burst_over, export_over, share_idle, share_busy, share_gap_max,
+           share_spacing_max, share_ready_sum / share_cycle,
+           (share_ready_sum * 100 / share_cycle) % 100, share_all_ready);
+  $display("%s: WRITE_ALLOW %0d, %0d exports stopped at their reservation end, the latest ending %0d cycles after it",
+           what, share_allow, share_aborts, share_stop_late_max);
   check(answered == exports && bad == 0, $sformatf(
-        "%s: %0d of %0d exports answered, %0d with an overrun or bus error",
-        what, answered, exports, bad));
+        "%s: %0d of %0d exports answered, %0d with a bus error", what, answered, exports, bad));
   check(share_late == 0, $sformatf(
-        "%s: %0d export bursts waited more than %0d cycles", what, share_late, SHARE_WAIT_MAX));
+        "%s: %0d export bursts took more than a turn of %0d cycles", what, share_late,
+        SHARE_WAIT_MAX));
+  check(share_over == 0, $sformatf(
+        "%s: a bank or the records went %0d times above their share", what, share_over));
+  check(share_end_bad == 0, $sformatf(
+        "%s: %0d exports ended otherwise than at their reservation end or last response", what,
+        share_end_bad));
+  if (!beyond) begin
+    check(share_aborts == 0 && share_export_bursts.size() != 0 && burst_over <= 0 &&
+          export_over <= 0, $sformatf(
+          "%s: %0d exports open at their reservation end, bursts end up to %0d cycles and exports answer up to %0d cycles after their bound",
+          what, share_aborts, burst_over, export_over));
+  end else begin
+    check(share_stop_late_max <= int'(SHARE_STOP_BEATS + share_resp_max), $sformatf(
+          "%s: a stopped export ends %0d cycles after its reservation end, %0d allowed", what,
+          share_stop_late_max, SHARE_STOP_BEATS + share_resp_max));
+  end
   clear_written();
   mem_config(100, 100, 2, 8);
+endtask
+
+// The share test at the response limit of the drain bound and beyond it, with the longest
+// bursts of the build, one-beat and mixed bursts. At the limit every export must keep the drain
+// bound, and beyond it a stopped export must end by its reservation end plus 20 cycles and the
+// response latency.
+task automatic test_write_share_limit();
+  int unsigned latency[2];
+  latency[0] = SHARE_RESPONSE_MAX - 1;
+  latency[1] = SHARE_RESPONSE_MAX + SHARE_WAIT_MAX - 1;
+  foreach (latency[i]) begin
+    for (int unsigned mode = 0; mode < 3; mode++) begin
+      test_write_share(latency[i], share_mode_e'(mode), 3000);
+      check(share_resp_min == latency[i] + 1 && share_resp_max == latency[i] + 1, $sformatf(
+            "write share limit: responses %0d to %0d cycles after the last beat, %0d wanted",
+            share_resp_min, share_resp_max, latency[i] + 1));
+    end
+  end
 endtask
 
 task automatic test_write_shares();
@@ -1021,9 +1200,10 @@ task automatic test_write_shares();
     fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
   end
   foreach (SHARE_LATENCIES[i]) begin
-    test_write_share(SHARE_LATENCIES[i], 1'b0, 3000);
-    test_write_share(SHARE_LATENCIES[i], 1'b1, 3000);
+    test_write_share(SHARE_LATENCIES[i], SHARE_LONG, 3000);
+    test_write_share(SHARE_LATENCIES[i], SHARE_SHORT, 3000);
   end
+  test_write_share_limit();
 endtask
 
 initial begin
@@ -1043,7 +1223,17 @@ initial begin
       fill_xbuf(kind, 1'b0, xbuf_words(msv_export_e'(kind)));
       fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
     end
-    test_write_share(share_latency, $test$plusargs("share_short"), 6000);
+    test_write_share(share_latency,
+                     $test$plusargs("share_short") ? SHARE_SHORT :
+                     $test$plusargs("share_mixed") ? SHARE_MIXED : SHARE_LONG, 6000);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Only the reservation end tests
+  if ($test$plusargs("abort_together")) begin
+    test_abort_together(0);
+    test_abort_together(1);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -1080,6 +1270,8 @@ initial begin
   test_overrun(EXPORT_U, 1'b1, STALL_AW, 1'b1);
   test_bus_error_rings();
   test_abort_unissued();
+  test_abort_together(0);
+  test_abort_together(1);
   test_reset();
   test_write_shares();
   check(u_mem.errors == 0, $sformatf("memory model saw %0d protocol errors", u_mem.errors));

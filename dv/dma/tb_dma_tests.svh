@@ -98,24 +98,70 @@ always @(posedge clk) begin
   end
 end
 
+// Reservation ends of several export banks. Each bank writes to its own region (0x20 plus kind
+// times two plus bank in address bits 39:32) and answers on the slot of the same number. We log
+// the last write response of every bank, its abort and its export response, in cycles counted
+// at the clock edge that samples them.
+localparam int unsigned END_BASE = 'h20;
+localparam int unsigned END_BANKS = msv_dma_pkg::WR_BANKS;
+
+bit end_on = 0;
+longint unsigned end_clock = 0;
+int unsigned end_aw_bank[$];
+longint unsigned end_b_last[END_BANKS];
+bit end_b_seen[END_BANKS];
+longint unsigned end_abort_cycle[END_BANKS];
+longint unsigned end_rsp_cycle[END_BANKS];
+msv_exp_rsp_t end_rsp[END_BANKS];
+int unsigned end_rsp_count[END_BANKS];
+
+always @(posedge clk) begin
+  if (rst_n && end_on) begin
+    if (axi_awvalid && axi_awready) end_aw_bank.push_back(int'(axi_awaddr[39:32]) - END_BASE);
+    if (axi_bvalid && axi_bready && end_aw_bank.size() != 0) begin
+      int unsigned b;
+      b = end_aw_bank.pop_front();
+      if (b < END_BANKS) begin
+        end_b_last[b] = end_clock;
+        end_b_seen[b] = 1;
+      end
+    end
+    for (int unsigned b = 0; b < END_BANKS; b++) begin
+      if (exp_abort_banks[b]) end_abort_cycle[b] = end_clock;
+    end
+    if (exp_rsp_valid && exp_rsp.slot < END_BANKS) begin
+      end_rsp_cycle[exp_rsp.slot] = end_clock;
+      end_rsp[exp_rsp.slot] = exp_rsp;
+      end_rsp_count[exp_rsp.slot]++;
+    end
+    end_clock++;
+  end
+end
+
 // Write port share. Every export bank writes to its own 4 GB region (stream 0 to 5 is kind
-// times two plus bank) and records to region 6. A burst of an export is next in its export from
-// the export request or from the last beat of the export's previous burst, and its wait runs
-// from there to its own last beat.
+// times two plus bank, as its tracker share) and records to region 6. A burst of an export is
+// next in its export from the export request or from the last beat of the export's previous
+// burst, and its wait runs from there to its own last beat. A bank that holds its whole share
+// may go on two cycles after the response of its oldest burst, so its turn runs from the later
+// of the two. Every burst must end within one turn of 112 cycles, and burst j of an export
+// within 112 × j cycles of its request while responses come within SHARE_RESPONSE_MAX of
+// their last beat (interface specification, section Exports).
 localparam int unsigned SHARE_STREAMS = 7;
 localparam int unsigned SHARE_REC = 6;
 localparam int unsigned SHARE_BASE = 'h10;
 localparam int unsigned SHARE_WAIT_MAX = 112;
+localparam int unsigned SHARE_RESPONSE_MAX = 448;
+localparam int unsigned SHARE_FREE_DELAY = 2;
 
 bit share_on = 0;
 longint unsigned share_cycle = 0;
 longint unsigned share_next[SHARE_STREAMS];
 int unsigned share_aw_stream[$];
 int unsigned share_wait_max[SHARE_STREAMS];
+int unsigned share_turn_max[SHARE_STREAMS];
 int unsigned share_bursts[SHARE_STREAMS];
 int unsigned share_late = 0;
 int unsigned share_beat = 0;
-longint unsigned share_first[$];
 int unsigned share_gap = 0;
 int unsigned share_gap_max = 0;
 int unsigned share_spacing_max = 0;
@@ -126,8 +172,118 @@ int unsigned share_busy = 0;
 longint unsigned share_ready_sum = 0;
 int unsigned share_all_ready = 0;
 
+// Responses per stream, share use and export spans
+int unsigned share_b_stream[$];
+longint unsigned share_b_last[$];
+longint unsigned share_b_cycle[SHARE_STREAMS][$];
+int unsigned share_open[SHARE_STREAMS];
+int unsigned share_open_max[SHARE_STREAMS];
+int unsigned share_over = 0;
+int unsigned share_resp_min = 0;
+int unsigned share_resp_max = 0;
+longint unsigned share_exp_start[SHARE_REC];
+int unsigned share_exp_bursts[SHARE_REC];
+int unsigned share_exports = 0;
+// Per export burst: bursts of its export so far and cycles since its request
+int unsigned share_span_index[$];
+int unsigned share_span_cycles[$];
+int unsigned share_span_stream[$];
+// Per export: bursts, cycles from request to response
+int unsigned share_export_bursts[$];
+int unsigned share_export_cycles[$];
+
+// Reservation ends of the share exports, formed as msv_cmd forms them. The producer finished
+// two cycles before the request was taken, F = finish + 112 × N + WRITE_ALLOW, and an export
+// that has not answered by F is aborted in F. A stopped export must end at the later of F and
+// the response of its last issued burst, and that burst's last beat leaves by F + 20.
+localparam int unsigned SHARE_REQUEST_DELAY = 2;
+localparam int unsigned SHARE_STOP_BEATS = 20;
+
+int unsigned share_allow = 256;
+longint unsigned share_exp_end[SHARE_REC];
+bit share_exp_open[SHARE_REC];
+bit share_exp_aborted[SHARE_REC];
+longint unsigned share_exp_b_last[SHARE_REC];
+bit share_exp_b_seen[SHARE_REC];
+int unsigned share_aborts = 0;
+int unsigned share_end_bad = 0;
+int share_stop_late_max = 0;
+
+// Bursts of an export, from its segments as the interface specification cuts them
+function automatic int unsigned segment_bursts(addr_t a, int unsigned beats);
+  int unsigned n;
+  n = 0;
+  while (beats != 0) begin
+    int unsigned c;
+    c = (4096 - int'(a % 4096)) / 32;
+    if (c > 16) c = 16;
+    if (c > beats) c = beats;
+    a += 32 * c;
+    beats -= c;
+    n++;
+  end
+  return n;
+endfunction
+
+function automatic int unsigned spec_bursts(msv_exp_req_t r);
+  int unsigned n;
+  int unsigned k;
+  int unsigned m;
+  int unsigned t;
+  k = int'(r.k);
+  m = int'(r.m);
+  t = int'(r.t);
+  n = 0;
+  case (r.kind)
+    EXPORT_GRAM: n = segment_bursts(r.addr, (k * (k + 1) + 7) / 8);
+    EXPORT_SV: begin
+      if (r.want_sigma) n += segment_bursts(r.addr, (t + 3) / 4);
+      if (r.want_v) begin
+        for (int unsigned c = 0; c < t; c++) begin
+          n += segment_bursts(r.addr + 256 + 32 * ((k + 3) / 4) * c, (k + 3) / 4);
+        end
+      end
+    end
+    default: begin
+      if (r.u_int16) begin
+        n = segment_bursts(r.addr, 1);
+        for (int unsigned c = 0; c < t; c++) begin
+          n += segment_bursts(r.addr + 32 + longint'(r.pitch) * c, (m + 7) / 8);
+        end
+      end else begin
+        for (int unsigned c = 0; c < t; c++) begin
+          n += segment_bursts(r.addr + longint'(r.pitch) * c, (m + 3) / 4);
+        end
+      end
+    end
+  endcase
+  return n;
+endfunction
+
+// msv_cmd's abort of every share export still open at its reservation end, in that cycle
+always @(negedge clk) begin
+  if (rst_n && share_on) begin
+    logic [msv_dma_pkg::WR_BANKS-1:0] banks;
+    banks = '0;
+    for (int unsigned s = 0; s < SHARE_REC; s++) begin
+      if (share_exp_open[s] && !share_exp_aborted[s] && share_cycle + 1 == share_exp_end[s] &&
+          !(exp_rsp_valid && exp_rsp.slot == SLOT_W'(s))) begin
+        banks[s] = 1'b1;
+        share_exp_aborted[s] = 1;
+        share_aborts++;
+        xread_forbidden[s/2][s%2] = 1;
+      end
+    end
+    exp_abort_banks = banks;
+  end
+end
+
 function automatic int unsigned share_stream(logic [ADDR_W-1:0] a);
   return int'(a[39:32]) - SHARE_BASE;
+endfunction
+
+function automatic int unsigned share_of(int unsigned s);
+  return (s == SHARE_REC) ? msv_dma_pkg::WR_RECORD_SHARE : msv_dma_pkg::WR_BANK_SHARE;
 endfunction
 
 always @(posedge clk) begin
@@ -135,9 +291,74 @@ always @(posedge clk) begin
     int unsigned ready;
     bit queued;
     share_cycle++;
-    if (exp_req_valid && exp_req_ready) share_next[share_stream(exp_req.addr)] = share_cycle;
+    if (exp_req_valid && exp_req_ready) begin
+      int unsigned s;
+      s = share_stream(exp_req.addr);
+      share_next[s] = share_cycle;
+      share_exp_start[s] = share_cycle;
+      share_exp_bursts[s] = 0;
+      share_exp_end[s] = share_cycle - SHARE_REQUEST_DELAY + SHARE_WAIT_MAX * spec_bursts(exp_req) +
+          share_allow;
+      share_exp_open[s] = 1;
+      share_exp_aborted[s] = 0;
+      share_exp_b_seen[s] = 0;
+    end
     if (rec_req_valid && rec_req_ready) share_next[SHARE_REC] = share_cycle;
-    if (axi_awvalid && axi_awready) share_aw_stream.push_back(share_stream(axi_awaddr));
+    if (axi_awvalid && axi_awready) begin
+      int unsigned s;
+      s = share_stream(axi_awaddr);
+      share_aw_stream.push_back(s);
+      share_open[s]++;
+      if (share_open[s] > share_open_max[s]) share_open_max[s] = share_open[s];
+      if (share_open[s] > share_of(s)) begin
+        share_over++;
+        $display("FAIL @%0d: stream %0d has %0d write bursts outstanding", cycle, s,
+                 share_open[s]);
+      end
+    end
+    if (axi_bvalid && axi_bready) begin
+      int unsigned s;
+      int unsigned r;
+      s = share_b_stream.pop_front();
+      r = int'(share_cycle - share_b_last.pop_front());
+      if (share_resp_min == 0 || r < share_resp_min) share_resp_min = r;
+      if (r > share_resp_max) share_resp_max = r;
+      share_b_cycle[s].push_back(share_cycle);
+      share_open[s]--;
+      if (s < SHARE_REC) begin
+        share_exp_b_last[s] = share_cycle;
+        share_exp_b_seen[s] = 1;
+      end
+    end
+    if (exp_rsp_valid && exp_rsp.slot < SHARE_REC) begin
+      int unsigned s;
+      longint unsigned f;
+      s = int'(exp_rsp.slot);
+      f = share_exp_end[s];
+      share_export_bursts.push_back(share_exp_bursts[s]);
+      share_export_cycles.push_back(int'(share_cycle - share_exp_start[s]));
+      share_exp_open[s] = 0;
+      if (share_exp_aborted[s]) begin
+        longint unsigned want;
+        longint unsigned seen;
+        // The end msv_cmd takes: F for a stopped export, else its last response three cycles back
+        want = (share_exp_b_seen[s] && share_exp_b_last[s] > f) ? share_exp_b_last[s] : f;
+        seen = exp_rsp.stopped ? f : share_cycle - 3;
+        if (seen < f) seen = f;
+        if (!exp_rsp.overrun || seen != want ||
+            (!exp_rsp.stopped && !(share_exp_b_seen[s] && share_exp_b_last[s] + 3 == share_cycle)))
+        begin
+          share_end_bad++;
+          $display("FAIL @%0d: stream %0d stopped at F ends at F + %0d, its last response at F + %0d, overrun %0d",
+                   cycle, s, seen - f, want - f, exp_rsp.overrun);
+        end
+        if (int'(want - f) > share_stop_late_max) share_stop_late_max = int'(want - f);
+      end else if (share_cycle > f || exp_rsp.overrun) begin
+        share_end_bad++;
+        $display("FAIL @%0d: stream %0d answered %0d cycles after its reservation end, overrun %0d",
+                 cycle, s, share_cycle - f, exp_rsp.overrun);
+      end
+    end
 
     // Ready requesters, and W cycles without a beat while a burst is ready or queued
     ready = $countones(u_dma.u_wsched.req);
@@ -169,18 +390,58 @@ always @(posedge clk) begin
       share_beat++;
       if (axi_wlast) begin
         int unsigned s;
+        int unsigned n;
         int unsigned wait_cycles;
+        int unsigned turn;
+        longint unsigned from;
         s = share_aw_stream.pop_front();
+        share_b_stream.push_back(s);
+        share_b_last.push_back(share_cycle);
+
+        // The turn starts when the burst is next and its bank has a share free
+        n = share_bursts[s];
+        from = share_next[s];
+        if (n >= share_of(s) && share_b_cycle[s].size() > n - share_of(s) &&
+            share_b_cycle[s][n-share_of(s)] + SHARE_FREE_DELAY > from) begin
+          from = share_b_cycle[s][n-share_of(s)] + SHARE_FREE_DELAY;
+        end
         wait_cycles = int'(share_cycle - share_next[s]);
+        turn = int'(share_cycle - from);
         share_next[s] = share_cycle;
         share_bursts[s]++;
         if (wait_cycles > share_wait_max[s]) share_wait_max[s] = wait_cycles;
-        if (s != SHARE_REC && wait_cycles > SHARE_WAIT_MAX) share_late++;
+        if (turn > share_turn_max[s]) share_turn_max[s] = turn;
+        if (s != SHARE_REC && turn > SHARE_WAIT_MAX) share_late++;
+        if (s != SHARE_REC) begin
+          share_exp_bursts[s]++;
+          share_span_index.push_back(share_exp_bursts[s]);
+          share_span_cycles.push_back(int'(share_cycle - share_exp_start[s]));
+          share_span_stream.push_back(s);
+        end
         share_beat = 0;
       end
     end
   end
 end
+
+// Longest excess of the export spans over their bounds, for response latency r. Burst j must
+// end within 112 × j cycles of its request, and the export must answer within its last burst's
+// bound plus r and the three cycles from the response.
+function automatic void share_excess(int unsigned r, output int burst_over, output int export_over);
+  burst_over  = -1000000;
+  export_over = -1000000;
+  foreach (share_span_index[i]) begin
+    int over;
+    over = int'(share_span_cycles[i]) - int'(SHARE_WAIT_MAX * share_span_index[i]);
+    if (over > burst_over) burst_over = over;
+  end
+  foreach (share_export_bursts[i]) begin
+    int over;
+    over = int'(share_export_cycles[i]) - int'(SHARE_WAIT_MAX * share_export_bursts[i]) -
+        int'(r) - 3;
+    if (over > export_over) export_over = over;
+  end
+endfunction
 
 task automatic wait_cycles(int unsigned n);
   repeat (n) @(negedge clk);

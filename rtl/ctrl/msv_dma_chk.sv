@@ -52,12 +52,11 @@ module msv_dma_chk
     input logic dma_chbuf_wr_valid,
 
     // Export entries and their buffer reads
-    input msv_exp_abort_t                  cmd_dma_exp_abort,
-    input logic                            cmd_dma_exp_abort_valid,
+    input logic            [ WR_BANKS-1:0] exp_abort_banks,
     input logic            [EXP_IDX_W-1:0] alloc_idx,
-    input logic                            entry_valid            [EXP_ENTRIES],
-    input logic                            entry_aborted          [EXP_ENTRIES],
-    input logic                            entry_issued           [EXP_ENTRIES],
+    input logic                            entry_valid     [EXP_ENTRIES],
+    input logic                            entry_aborted   [EXP_ENTRIES],
+    input logic                            entry_issued    [EXP_ENTRIES],
     input logic                            wsched_wr_valid,
     // Only the record, entry, kind and bank fields of the bursts are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -67,6 +66,14 @@ module msv_dma_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input msv_export_e                     dma_xbuf_rd_kind,
     input logic                            dma_xbuf_rd_bank,
+
+    // Tracker shares
+    input logic [      WR_SHARE_W-1:0] bank_inflight        [   WR_BANKS],
+    input logic [      WR_SHARE_W-1:0] record_inflight,
+    input logic [WR_OUTSTANDING_W-1:0] entry_inflight       [EXP_ENTRIES],
+    input logic [WR_OUTSTANDING_W-1:0] btrack_count,
+    input logic                        wr_wsched_done_valid,
+    input logic                        wr_wsched_record_done,
 
     input logic       dma_cmd_rd_buserr_valid,
     input logic [1:0] dma_cmd_rd_buserr_resp,
@@ -148,8 +155,10 @@ module msv_dma_chk
         entry_queued[e] <= '0;
       end
     end else begin
-      if (cmd_dma_exp_abort_valid) begin
-        bank_released[int'(cmd_dma_exp_abort.kind)][cmd_dma_exp_abort.bank] <= 1'b1;
+      for (int k = 0; k < KINDS; k++) begin
+        for (int b = 0; b < 2; b++) begin
+          if (exp_abort_banks[wr_bank(msv_export_e'(k), 1'(b))]) bank_released[k][b] <= 1'b1;
+        end
       end
       if (exp_accept) begin
         bank_owner[int'(cmd_dma_exp_req.kind)][cmd_dma_exp_req.bank] <= alloc_idx;
@@ -180,8 +189,9 @@ module msv_dma_chk
       (wq_head.bank == dma_xbuf_rd_bank) &&
       (bank_owner[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] == wq_head.entry) &&
       !bank_released[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] &&
-      !(cmd_dma_exp_abort_valid && (cmd_dma_exp_abort.kind == dma_xbuf_rd_kind) &&
-        (cmd_dma_exp_abort.bank == dma_xbuf_rd_bank)))
+      !exp_abort_banks[wr_bank(
+      dma_xbuf_rd_kind, dma_xbuf_rd_bank
+  )])
   else
     $error(
         "%m: entry %0d reads export %0d bank %0d, which belongs to entry %0d%s",
@@ -207,6 +217,53 @@ module msv_dma_chk
     assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_queued[e]) <= WQ_BURSTS_MAX)
     else $error("%m: entry %0d burst count wrapped", e);
   end
+
+  // Tracker shares. A burst holds its requester's share from its grant until its response has
+  // been passed back to the scheduler, one cycle after it left the tracker, so the shares in use
+  // are the tracker entries plus the responses on their way.
+  logic [WR_OUTSTANDING_W-1:0] shares_used;
+  logic [WR_OUTSTANDING_W-1:0] bank_entries[WR_BANKS];
+
+  always_comb begin
+    shares_used = WR_OUTSTANDING_W'(record_inflight);
+    for (int b = 0; b < WR_BANKS; b++) begin
+      shares_used = shares_used + WR_OUTSTANDING_W'(bank_inflight[b]);
+      bank_entries[b] = '0;
+      for (int e = 0; e < EXP_ENTRIES; e++) begin
+        if (entry_valid[e] && (wr_bank(entry_kind[e], entry_bank[e]) == WR_BANK_W'(b))) begin
+          bank_entries[b] = bank_entries[b] + entry_inflight[e];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < WR_BANKS; b++) begin : g_bank_share
+    a_bank_share :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(bank_inflight[b]) <= WR_BANK_SHARE)
+    else $error("%m: export bank %0d holds %0d write bursts", b, bank_inflight[b]);
+
+    a_bank_entries :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        WR_OUTSTANDING_W'(bank_inflight[b]) == bank_entries[b])
+    else
+      $error(
+          "%m: export bank %0d counts %0d write bursts, its entries %0d",
+          b,
+          bank_inflight[b],
+          bank_entries[b]
+      );
+  end
+
+  a_record_share :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(record_inflight) <= WR_RECORD_SHARE)
+  else $error("%m: the records hold %0d write bursts", record_inflight);
+
+  a_share_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shares_used == btrack_count + WR_OUTSTANDING_W'(wr_wsched_done_valid) +
+      WR_OUTSTANDING_W'(wr_wsched_record_done))
+  else
+    $error("%m: %0d tracker shares in use against %0d tracker entries", shares_used, btrack_count);
 
   // Response ready outside reset
   a_ready_high :
@@ -410,8 +467,7 @@ bind msv_dma msv_dma_chk u_dma_chk (
     .dma_cmd_rec_req_ready  (dma_cmd_rec_req_ready),
     .dma_xbuf_rd_valid      (dma_xbuf_rd_valid),
     .dma_chbuf_wr_valid     (dma_chbuf_wr_valid),
-    .cmd_dma_exp_abort      (cmd_dma_exp_abort),
-    .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
+    .exp_abort_banks        (exp_abort_banks),
     .alloc_idx              (u_wsched.alloc_idx),
     .entry_valid            (u_wsched.entry_valid),
     .entry_aborted          (u_wsched.entry_aborted),
@@ -422,6 +478,12 @@ bind msv_dma msv_dma_chk u_dma_chk (
     .wq_head                (u_wr.wq_head),
     .dma_xbuf_rd_kind       (dma_xbuf_rd_kind),
     .dma_xbuf_rd_bank       (dma_xbuf_rd_bank),
+    .bank_inflight          (u_wsched.bank_inflight),
+    .record_inflight        (u_wsched.record_inflight),
+    .entry_inflight         (u_wsched.entry_inflight),
+    .btrack_count           (u_wr.btrack_count),
+    .wr_wsched_done_valid   (wr_wsched_done_valid),
+    .wr_wsched_record_done  (dma_cmd_rec_rsp_valid),
     .dma_cmd_rd_buserr_valid(dma_cmd_rd_buserr_valid),
     .dma_cmd_rd_buserr_resp (dma_cmd_rd_buserr.resp),
     .dma_cmd_wr_buserr_valid(dma_cmd_wr_buserr_valid),
