@@ -306,13 +306,56 @@ mid-traffic.
      - ``outcome_input_bus_error``, ``flag_write_bus_error``
      - 
    * - ``read_interleave``
-     - Twelve random jobs of K up to K_MAX on one ring at the earliest
-       releases, with read latencies of 2 to 20 cycles, RVALID 30% of the
-       time and a switch of ID allowed at every read beat. Descriptors return after 150 cycles,
-       PREFETCH_ALLOW is 4,096 and ADMIT_WINDOW is PREFETCH_ALLOW + 400, so each descriptor is read
-       while the rows of the job before it are. At least one beat must
-       land between the beats of another burst, and every job must run.
+     - 24 jobs on one ring at the earliest releases, with K in the upper
+       half of the build's range and M from M_MAX/4 to M_MAX/2 (at least
+       K), so each holds one or two channel granules. RVALID is high 35%
+       of the time, a switch of ID is allowed at every read beat, and in
+       the middle of a burst a ready burst of the other ID takes the next
+       beat 90% of the time. Rows return after 4 to 40 cycles and
+       descriptors after 16 cycles up to the time that the R channel takes
+       for the rows of M_MAX/4 rows at K_MAX/2. PREFETCH_ALLOW is twice
+       that time for M_MAX/2 rows at K_MAX (at least 1,024) and
+       ADMIT_WINDOW is PREFETCH_ALLOW + 60, so the next descriptor is read
+       while the rows of the job just taken are. The test reports the
+       number of read beats that came between two beats of another burst,
+       at least 8 are required, and every job must run and match the
+       model. It runs in tier ``full`` on every build.
      - ``read_interleave``
+     - 
+   * - ``export_padding``
+     - Seven jobs whose exports all have padding: M odd or off a multiple
+       of 4 or 8, K and T off a multiple of 4, FP32 and int16 U, and masks
+       that leave some exports out. Every export area lies in pages of its
+       own, filled with a canary pattern from 128 bytes before its first
+       segment to 128 bytes after its last. ``u_stride`` is one to three
+       beats longer than a column, and one U column, one V column (or Σ)
+       and the Gram matrix of each job start a random number of beats
+       before a 4 KB boundary, so each of them that has more than one beat
+       crosses it. After the records, every byte
+       of the address table of the Exports section must have been written
+       and no other byte of an area, and each of those must still hold its
+       canary. This holds the int16 padding (shift bytes of columns at or
+       above T, the upper half of the last word of a column of odd M) to
+       that rule too. It runs in tier ``ci`` on K_MAX 8 and in tier
+       ``full`` on the other builds.
+     - ``write_partial_strobe``, ``write_burst_ends_at_4k``
+     - R3-5
+   * - ``overrun_jump``
+     - WRITE_ALLOW 64 and write responses held for the time from the first
+       Gram burst to past both jumps. In each of two rounds, earlier jobs
+       fill the 32 outstanding write bursts, so a victim export issues
+       nothing before its reservation end F, and an export of another bank
+       is stopped in the same cycle F: a Gram victim beside a U export
+       (its bank also still waiting for an older Gram export's
+       responses), then a U victim beside a Gram export. A jump of +7,000
+       follows F by one cycle and one of −2,500 comes 200 cycles later.
+       The record of every job must give WRITE_OVERRUN and TIMEBASE_JUMP,
+       finish_time the timebase of the finish cycle, and wb_time the
+       timebase sampled in the cycle of its latest export end, which for
+       the victims is F. The ends are worked out from the cycles of F and
+       of the write responses and the timebase of each cycle. It runs in
+       tier ``full`` on K_MAX 8 and K_MAX 16.
+     - ``flag_write_overrun``, ``flag_timebase_jump``
      - 
    * - ``registers``
      - Reset values of every register, RW and RO behaviour, PSLVERR and

@@ -10,8 +10,13 @@ class msv_tb_axi_knobs;
   int read_latency_max = 8;
   int write_latency_min = 1;
   int write_latency_max = 4;
+  // Read latency of one ID, in place of the range above
+  int id_latency_min[int];
+  int id_latency_max[int];
   // Chance that the next read beat comes from another ID's burst, as AXI4 allows
   int read_interleave_percent = 50;
+  // Chance that a burst of another ID that is ready takes the next beat in the middle of a burst
+  int read_switch_percent = 0;
   // Cycles that WREADY stays low after every accepted write beat
   int w_beat_gap = 0;
   // Hold an error read beat and an error write response until both can go in one cycle
@@ -79,6 +84,7 @@ class msv_tb_axi_memory;
 
   // Write completion by owner, and the longest wait from a burst's last beat to its response
   longint unsigned owner_last_b_timebase[int];
+  longint unsigned owner_last_b_cycle[int];
   longint unsigned write_response_latency_max;
   int owner_b_count[int];
   bit owner_b_error[int];
@@ -113,6 +119,8 @@ class msv_tb_axi_memory;
   longint unsigned pair_wait_start;
   msv_tb_read_burst last_beat_burst;
   int read_interleaves;
+  // +TRACE_READS=1 prints every read burst as it is accepted
+  int trace_reads;
 
   bit ar_ready_driven;
   bit aw_ready_driven;
@@ -129,6 +137,9 @@ class msv_tb_axi_memory;
 
   longint unsigned cycle;
   longint unsigned timebase_now;
+  // Timebase of every cycle, by the cycle number of this model, when log_timebase is set
+  bit log_timebase;
+  longint unsigned timebase_log[$];
   int cycles_out_of_reset;
   int read_bursts;
   int write_bursts;
@@ -138,6 +149,7 @@ class msv_tb_axi_memory;
     this.vif = vif;
     this.sys = sys;
     knobs = new();
+    void'($value$plusargs("TRACE_READS=%d", trace_reads));
   endfunction
 
   // Backdoor access
@@ -321,6 +333,7 @@ class msv_tb_axi_memory;
       @(vif.cb);
       cycle++;
       timebase_now = sys.cb.timebase_seen;
+      if (log_timebase) timebase_log.push_back(timebase_now);
       if (sys.cb.rst_n_seen !== 1'b1) begin
         // The asynchronous reset takes hold at the first edge when rst_n is low from time zero
         if (cycle > 2) check_reset_outputs();
@@ -384,8 +397,13 @@ class msv_tb_axi_memory;
       burst.id = vif.cb.arid;
       burst.addr = vif.cb.araddr;
       burst.beats = int'(vif.cb.arlen) + 1;
-      burst.ready_cycle = cycle +
-          longint'($urandom_range(knobs.read_latency_min, knobs.read_latency_max));
+      if (knobs.id_latency_min.exists(int'(burst.id))) begin
+        burst.ready_cycle = cycle + longint'($urandom_range(knobs.id_latency_min[int'(burst.id)],
+                                                            knobs.id_latency_max[int'(burst.id)]));
+      end else begin
+        burst.ready_cycle = cycle +
+            longint'($urandom_range(knobs.read_latency_min, knobs.read_latency_max));
+      end
       burst.resp = error_response(burst.addr, burst.beats, 0);
       if (is_slow(burst.addr, burst.beats)) burst.ready_cycle = cycle + longint'(slow_latency);
       check_attributes("AR", vif.cb.arburst, vif.cb.arsize, vif.cb.arlock, vif.cb.arcache,
@@ -407,6 +425,10 @@ class msv_tb_axi_memory;
       if (((burst.addr + 32 * burst.beats) & 64'hfff) == 0)
         msv_tb_report::hit("read_burst_ends_at_4k");
       if (burst.resp != RESP_OKAY) msv_tb_report::hit("read_error_response");
+      if (trace_reads) begin
+        $display("[%0d] AR ID %0d at 0x%0h, %0d beats, ready in cycle %0d, %0d reads outstanding",
+                 cycle, burst.id, burst.addr, burst.beats, burst.ready_cycle, reads_outstanding);
+      end
       pending_reads.push_back(burst);
       reads_outstanding++;
       if (reads_outstanding == 16) msv_tb_report::hit("reads_outstanding_16");
@@ -434,9 +456,13 @@ class msv_tb_axi_memory;
     end
     if (last_beat_burst != null && last_beat_burst != current_read &&
         last_beat_burst.beat != 0 && last_beat_burst.beat < last_beat_burst.beats) begin
+      if (trace_reads) $display("[%0d] R ID %0d beat between beats of ID %0d", cycle,
+                                current_read.id, last_beat_burst.id);
       read_interleaves++;
       msv_tb_report::hit("read_interleave");
     end
+    if (trace_reads > 1) $display("[%0d] R ID %0d beat %0d of 0x%0h", cycle, current_read.id,
+                                  current_read.beat, current_read.addr);
     last_beat_burst = current_read;
     current_read.beat++;
     r_valid_driven = 0;
@@ -530,6 +556,21 @@ class msv_tb_axi_memory;
     return candidates[$urandom_range(0, candidates.size()-1)];
   endfunction
 
+  // Oldest burst of another ID that may return data now
+  function msv_tb_read_burst pick_other_id(bit [3:0] id);
+    bit [15:0] seen_ids;
+    seen_ids = '0;
+    foreach (pending_reads[i]) begin
+      if (!seen_ids[pending_reads[i].id]) begin
+        seen_ids[pending_reads[i].id] = 1'b1;
+        if (pending_reads[i].id != id && pending_reads[i].ready_cycle <= cycle &&
+            !(hold_read_error && pending_reads[i] == pair_read))
+          return pending_reads[i];
+      end
+    end
+    return null;
+  endfunction
+
   task drive_read_data();
     msv_tb_read_burst burst;
     if (r_valid_driven) return;
@@ -537,6 +578,12 @@ class msv_tb_axi_memory;
     if (burst == null || chance(knobs.read_interleave_percent)) begin
       msv_tb_read_burst other;
       other = pick_read();
+      if (other != null) burst = other;
+    end
+    if (knobs.read_switch_percent > 0 && current_read != null && current_read.beat > 0 &&
+        chance(knobs.read_switch_percent)) begin
+      msv_tb_read_burst other;
+      other = pick_other_id(current_read.id);
       if (other != null) burst = other;
     end
     if (hold_read_error && burst == pair_read) burst = null;
@@ -701,6 +748,7 @@ class msv_tb_axi_memory;
       end
       owner_b_count[key]++;
       owner_last_b_timebase[key] = timebase_now;
+      owner_last_b_cycle[key] = cycle;
       if (burst.resp != RESP_OKAY) owner_b_error[key] = 1;
     end
   endfunction

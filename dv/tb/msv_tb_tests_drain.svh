@@ -525,11 +525,236 @@ class msv_tb_test_write_allow_change extends msv_tb_test;
   endtask
 endclass
 
+// A timebase jump between a stopped export's reservation end F and its abort. Write responses
+// come back only after a long stall, so earlier jobs fill the 32 outstanding write bursts and
+// the victim export issues nothing before its F. A second export of another bank is stopped
+// in the same cycle F, so one of the two stops comes after F. A forward jump follows F by one
+// cycle and a backward jump comes 200 cycles later. The victim ends at F, so its record must
+// hold the timebase sampled in cycle F. The first round has a Gram victim beside a stopped U
+// export, and its Gram bank still waits for the write responses of an older Gram export. The
+// second round has a U victim beside a stopped Gram export. Every end is worked out here from
+// the cycles of F and of the write responses, and the timebase that the block saw then.
+class msv_tb_test_overrun_jump extends msv_tb_test;
+  localparam int unsigned ALLOW = 64;
+  localparam longint signed FORWARD = 7000;
+  localparam longint signed BACKWARD = -2500;
+  localparam int unsigned BACKWARD_AFTER = 200;
+
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task setup();
+    env.write_allow = ALLOW;
+    env.memory.log_timebase = 1;
+  endtask
+
+  // Timebase the block saw in a cycle of the memory model
+  function longint unsigned timebase_at(longint unsigned cycle);
+    return env.memory.timebase_log[cycle-1];
+  endfunction
+
+  function longint unsigned cycle_of(longint unsigned timebase_value);
+    foreach (env.memory.timebase_log[i]) begin
+      if (env.memory.timebase_log[i] == timebase_value) return longint'(i) + 1;
+    end
+    return 0;
+  endfunction
+
+  static function int bank_of(int kind);
+    return (kind == 0) ? 0 : (kind == 3) ? 2 : 1;
+  endfunction
+
+  function longint reservation_end(msv_tb_job job, int bank);
+    int stage;
+    stage = msv_tb_schedule::producer_stage(bank);
+    return longint'(job.release_time) + msv_tb_schedule::stage_offset(job, stage) +
+        msv_tb_schedule::stage_latency(job, stage) + env.schedule.admitted_drain_bound(job, bank);
+  endfunction
+
+  function bit answered(msv_tb_job job, int bank);
+    for (int kind = 0; kind < 4; kind++) begin
+      if (bank_of(kind) == bank &&
+          env.memory.owner_b_count.exists(msv_tb_scoreboard::owner_key(job, kind)))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // The job's record against the Exports section: an export whose last response came in
+  // cycle F - 3 or earlier with every burst answered ends at that response, any other ends at
+  // the later of its last response and F, and wb_time is the timebase of the latest end
+  function void check_job(string name, msv_tb_job job, ref bit stopped[3]);
+    longint unsigned release_cycle;
+    longint unsigned finish_cycle;
+    longint unsigned latest;
+    bit overrun;
+    release_cycle = cycle_of(job.release_time);
+    msv_tb_report::check(job.done && job.outcome == OUTCOME_OK && release_cycle != 0, $sformatf(
+                         "%s %s: done %0d outcome %0d, release cycle %0d", name,
+                         job.describe(), job.done, job.outcome, release_cycle));
+    if (!job.done || release_cycle == 0) return;
+    finish_cycle = release_cycle + msv_tb_schedule::total_latency(job);
+    latest = 0;
+    overrun = 0;
+    for (int bank = 0; bank < 3; bank++) begin
+      longint unsigned end_cycle;
+      longint unsigned last_cycle;
+      longint unsigned end_reservation;
+      int stage;
+      int responses;
+      stopped[bank] = 0;
+      if (!env.schedule.wants_export(job, bank)) continue;
+      stage = msv_tb_schedule::producer_stage(bank);
+      end_reservation = release_cycle + msv_tb_schedule::stage_offset(job, stage) +
+          msv_tb_schedule::stage_latency(job, stage) + env.schedule.admitted_drain_bound(job, bank);
+      responses = 0;
+      last_cycle = 0;
+      for (int kind = 0; kind < 4; kind++) begin
+        int key;
+        if (bank_of(kind) != bank || !job.out_mask[msv_tb_scoreboard::export_bit(kind)]) continue;
+        key = msv_tb_scoreboard::owner_key(job, kind);
+        if (!env.memory.owner_b_count.exists(key)) continue;
+        responses += env.memory.owner_b_count[key];
+        if (env.memory.owner_last_b_cycle[key] > last_cycle)
+          last_cycle = env.memory.owner_last_b_cycle[key];
+      end
+      if (responses == msv_tb_schedule::export_bursts(job, bank) &&
+          last_cycle + 3 <= end_reservation) begin
+        end_cycle = last_cycle;
+      end else begin
+        stopped[bank] = 1;
+        overrun = 1;
+        end_cycle = (last_cycle > end_reservation) ? last_cycle : end_reservation;
+      end
+      msv_tb_report::note($sformatf(
+                          "%s bank %0d: %0d of %0d bursts answered, the last in cycle %0d, F in cycle %0d (timebase %0d), %0s, ends at timebase %0d",
+                          name, bank, responses, msv_tb_schedule::export_bursts(job, bank),
+                          last_cycle, end_reservation, timebase_at(end_reservation),
+                          stopped[bank] ? "stopped" : "complete", timebase_at(end_cycle)));
+      if (end_cycle > latest) latest = end_cycle;
+    end
+    if (latest == 0) latest = finish_cycle;
+    msv_tb_report::check(job.record[2] == timebase_at(finish_cycle), $sformatf(
+                         "%s %s: finish_time %0d, expected %0d", name, job.describe(),
+                         job.record[2], timebase_at(finish_cycle)));
+    msv_tb_report::check(job.record[3] == timebase_at(latest), $sformatf(
+                         "%s %s: wb_time %0d, expected %0d, the timebase in cycle %0d", name,
+                         job.describe(), job.record[3], timebase_at(latest), latest));
+    msv_tb_report::check(job.flags[FLAG_WRITE_OVERRUN] == overrun &&
+                         job.flags[FLAG_TIMEBASE_JUMP], $sformatf(
+                         "%s %s: flags %04b, expected WRITE_OVERRUN %0d and TIMEBASE_JUMP", name,
+                         job.describe(), job.flags, overrun));
+  endfunction
+
+  function msv_tb_job make_job(int m, bit [3:0] out_mask);
+    msv_tb_job job;
+    job = env.fixed_job(build_m(m), build_k(8), (out_mask == 4'b1000) ? 1 : build_k(8), 1,
+                        out_mask);
+    job.allowed_flags = 4'b1101;
+    return job;
+  endfunction
+
+  // The collider's release that puts its reservation end on the victim's
+  function void place_collider(string name, msv_tb_job collider, int bank, longint target);
+    longint release_time;
+    int stage;
+    stage = msv_tb_schedule::producer_stage(bank);
+    release_time = target - msv_tb_schedule::stage_offset(collider, stage) -
+        msv_tb_schedule::stage_latency(collider, stage) - env.schedule.drain_bound(collider, bank);
+    msv_tb_report::check(env.schedule.admissible(collider, release_time), $sformatf(
+                         "%s: collider at %0d not admissible, earliest %0d (%s)", name,
+                         release_time, env.schedule.earliest_release(collider, release_time),
+                         env.schedule.binding(collider, release_time)));
+    env.set_release(collider, release_time);
+    env.schedule.admit(collider, release_time);
+  endfunction
+
+  // Jobs placed in admission order, the stall from the first Gram burst past both jumps
+  task run_round(string name, msv_tb_job jobs[$], msv_tb_job victim, int victim_bank,
+                 msv_tb_job collider, int collider_bank);
+    longint end_time;
+    longint first_burst;
+    int stall;
+    bit stopped[3];
+    end_time = reservation_end(victim, victim_bank);
+    msv_tb_report::check(reservation_end(collider, collider_bank) == end_time, $sformatf(
+                         "%s: collider reservation end %0d, victim %0d", name,
+                         reservation_end(collider, collider_bank), end_time));
+    first_burst = longint'(jobs[0].release_time) + msv_tb_schedule::stage_latency(jobs[0], 1);
+    stall = int'(end_time - first_burst) + int'(BACKWARD_AFTER) + 600;
+    env.memory.knobs.write_latency_min = stall;
+    env.memory.knobs.write_latency_max = stall;
+    env.time_generator.schedule_jump(longint'(end_time), FORWARD);
+    env.firmware.post(jobs);
+    foreach (jobs[i]) msv_tb_report::note($sformatf("%s: %s", name, jobs[i].describe()));
+    msv_tb_report::note($sformatf("%s: reservation end %0d, write responses after %0d cycles",
+                                  name, end_time, stall));
+
+    // The backward jump once the forward one has been taken
+    while (env.time_generator.jump_armed) @(env.sys.cb);
+    env.time_generator.schedule_jump(
+        longint'(end_time) + FORWARD + longint'(BACKWARD_AFTER), BACKWARD);
+    env.wait_records(longint'(stall) * 4 + 40_000);
+    env.memory.knobs.write_latency_min = 1;
+    env.memory.knobs.write_latency_max = 4;
+
+    foreach (jobs[i]) begin
+      check_job($sformatf("%s job %0d", name, i), jobs[i], stopped);
+      if (jobs[i] == victim) begin
+        msv_tb_report::check(stopped[victim_bank] && !answered(victim, victim_bank), $sformatf(
+                             "%s: the victim's export issued a burst, the test missed its case",
+                             name));
+      end
+      if (jobs[i] == collider) begin
+        msv_tb_report::check(stopped[collider_bank], $sformatf(
+                             "%s: the collider's export was not stopped, the test missed its case",
+                             name));
+      end
+    end
+  endtask
+
+  // A Gram victim on the bank of the first job's Gram export, beside the second job's U
+  task gram_victim();
+    msv_tb_job jobs[$];
+    msv_tb_job victim;
+    jobs.push_back(make_job(64, 4'hf));
+    jobs.push_back(make_job(64, 4'b0111));
+    place_earliest(jobs, env.now() + env.earliest_lead() + 200);
+    victim = make_job(16, 4'b1000);
+    place_collider("Gram victim", victim, 0, reservation_end(jobs[1], 2));
+    jobs.push_back(victim);
+    run_round("Gram victim", jobs, victim, 0, jobs[1], 2);
+  endtask
+
+  // A U victim behind two jobs that fill the write port, beside a later job's Gram export
+  task u_victim();
+    msv_tb_job jobs[$];
+    msv_tb_job victim;
+    msv_tb_job collider;
+    jobs.push_back(make_job(64, 4'hf));
+    jobs.push_back(make_job(64, 4'hf));
+    victim = make_job(32, 4'b0100);
+    jobs.push_back(victim);
+    place_earliest(jobs, env.now() + env.earliest_lead() + 2000);
+    collider = make_job(16, 4'b1000);
+    place_collider("U victim", collider, 0, reservation_end(victim, 2));
+    jobs.push_back(collider);
+    run_round("U victim", jobs, victim, 2, collider, 0);
+  endtask
+
+  task body();
+    gram_victim();
+    u_victim();
+  endtask
+endclass
+
 function automatic msv_tb_test create_drain_test(string name, msv_tb_env env);
   msv_tb_test_drain drain;
   msv_tb_test_drain_jump drain_jump;
   msv_tb_test_overrun_deadline overrun_deadline;
   msv_tb_test_write_allow_change write_allow_change;
+  msv_tb_test_overrun_jump overrun_jump;
   case (name)
     "drain_sv_t7", "drain_sv_t3", "drain_gram_4k", "drain_u_m36": begin
       drain = new(env, name.substr(6, name.len() - 1));
@@ -547,6 +772,10 @@ function automatic msv_tb_test create_drain_test(string name, msv_tb_env env);
       write_allow_change = new(env);
       return write_allow_change;
     end
-    default: return null;
+    "overrun_jump": begin
+      overrun_jump = new(env);
+      return overrun_jump;
+    end
+    default: return create_padding_test(name, env);
   endcase
 endfunction

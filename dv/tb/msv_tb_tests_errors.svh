@@ -687,41 +687,76 @@ class msv_tb_test_error_same_cycle extends msv_tb_test_errors;
   endtask
 endclass
 
-// Read data of descriptor fetches and channel rows interleaved beat by beat
+// Read data of descriptor fetches and channel rows interleaved beat by beat. A ring fetches
+// its next descriptor when its head is taken, and the job taken starts its prefetch then, or
+// at the latest ADMIT_WINDOW - PREFETCH_ALLOW cycles later, so the descriptor read meets the
+// rows of that job. The R channel is the slower side, which keeps rows ready behind every
+// descriptor beat, a ready burst of the other ID mostly takes the next beat in the middle of a
+// burst, and the descriptor latency is drawn within the time that the rows of the smallest job
+// take at that rate on this build. PREFETCH_ALLOW covers the rows of the largest
+// job twice, and the window only just exceeds it, so few admitted jobs wait for their release
+// and a job slot is free when a head is taken.
 class msv_tb_test_read_interleave extends msv_tb_test;
+  localparam int R_VALID_PERCENT = 35;
+  int job_count = 24;
+  int minimum = 8;
+
   function new(msv_tb_env env);
     super.new(env);
   endfunction
 
+  static function int k_low();
+    return (msv_pkg::K_MAX + 1) / 2;
+  endfunction
+
+  // Cycles that the R channel takes for the rows of m rows of k samples
+  static function int rows_cycles(int m, int k);
+    return m * ((k + 7) / 8) * 100 / R_VALID_PERCENT;
+  endfunction
+
   task setup();
+    int window;
+    void'($value$plusargs("JOBS=%d", job_count));
+    void'($value$plusargs("MINIMUM=%d", minimum));
+    window = rows_cycles(msv_pkg::M_MAX / 4, k_low());
     env.memory.knobs.read_interleave_percent = 100;
-    env.memory.knobs.read_latency_min = 2;
-    env.memory.knobs.read_latency_max = 20;
-    // A slow R channel keeps rows waiting, so one is ready between the descriptor beats
-    env.memory.knobs.r_valid_percent = 30;
-    // The slow R channel needs about 1,800 cycles for the rows of M = 128, K = 32, so the
-    // prefetch allowance is raised to avoid LATE_INPUT
-    env.prefetch_allow = 4096;
-    // A short window takes each head shortly before its prefetch, so the next descriptor
-    // is read while the rows of the job before it are
-    env.admit_window = env.prefetch_allow + 400;
+    env.memory.knobs.read_switch_percent = 90;
+    env.memory.knobs.r_valid_percent = R_VALID_PERCENT;
+    env.memory.knobs.id_latency_min[0] = 16;
+    env.memory.knobs.id_latency_max[0] = window;
+    env.memory.knobs.id_latency_min[1] = 4;
+    env.memory.knobs.id_latency_max[1] = 40;
+    env.prefetch_allow = 2 * rows_cycles(msv_pkg::M_MAX / 2, msv_pkg::K_MAX) + 200;
+    if (env.prefetch_allow < 1024) env.prefetch_allow = 1024;
+    env.admit_window = env.prefetch_allow + 60;
+    msv_tb_report::note($sformatf(
+                        "R valid %0d percent, descriptor latency 16 to %0d, row latency 4 to 40, PREFETCH_ALLOW %0d, ADMIT_WINDOW %0d",
+                        R_VALID_PERCENT, window, env.prefetch_allow, env.admit_window));
   endtask
+
+  // K in the upper half of the build's range, so rows have several beats where the build
+  // allows it, and one or two granules of rows
+  function msv_tb_job make_job();
+    int k;
+    int m;
+    k = $urandom_range(k_low(), msv_pkg::K_MAX);
+    m = $urandom_range(msv_pkg::M_MAX / 4, msv_pkg::M_MAX / 2);
+    if (m < k) m = k;
+    return env.fixed_job(m, k, $urandom_range(1, k), $urandom_range(1, 4),
+                         4'($urandom_range(0, 15)), 0, CHANNEL_RANDOM, 1'($urandom_range(0, 1)));
+  endfunction
 
   task body();
     msv_tb_job jobs[$];
-    for (int i = 0; i < 12; i++) jobs.push_back(env.new_job(0, msv_pkg::K_MAX));
-    place_earliest(jobs, env.now() + env.earliest_lead() + 3000);
-
-    // Descriptors return late, so their two beats meet the channel rows of the jobs before
-    env.memory.add_slow_region(env.firmware.rings[0].dring_base,
-                               64 * env.firmware.rings[0].dring_size);
-    env.memory.slow_latency = 150;
+    for (int i = 0; i < job_count; i++) jobs.push_back(make_job());
+    place_earliest(jobs, env.now() + env.earliest_lead() + 1000);
     env.firmware.post(jobs);
     env.wait_records(last_finish(jobs) - env.now() + 40_000);
     msv_tb_report::note($sformatf("%0d read beats of one burst came between beats of another",
                                   env.memory.read_interleaves));
-    msv_tb_report::check(env.memory.read_interleaves > 0,
-                         "no interleaved read beat, the test missed its case");
+    msv_tb_report::check(env.memory.read_interleaves >= minimum, $sformatf(
+                         "%0d interleaved read beats, fewer than the %0d the test needs",
+                         env.memory.read_interleaves, minimum));
   endtask
 endclass
 
