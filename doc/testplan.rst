@@ -312,10 +312,11 @@ mid-traffic.
        of the time, a switch of ID is allowed at every read beat, and in
        the middle of a burst a ready burst of the other ID takes the next
        beat 90% of the time. Rows return after 4 to 40 cycles and
-       descriptors after 16 cycles up to the time that the R channel takes
-       for the rows of M_MAX/4 rows at K_MAX/2. PREFETCH_ALLOW is twice
-       that time for M_MAX/2 rows at K_MAX (at least 1,024) and
-       ADMIT_WINDOW is PREFETCH_ALLOW + 60, so the next descriptor is read
+       descriptors after 16 cycles up to 60 cycles more than the time that
+       the R channel takes for M_MAX/4 rows at K_MAX/2. PREFETCH_ALLOW is
+       200 cycles more than twice that time for M_MAX/2 rows at K_MAX (at
+       least 1,024) and ADMIT_WINDOW is PREFETCH_ALLOW + 60, so the next
+       descriptor is read
        while the rows of the job just taken are. The test reports the
        number of read beats that came between two beats of another burst,
        at least 8 are required, and every job must run and match the

@@ -692,12 +692,15 @@ endclass
 // at the latest ADMIT_WINDOW - PREFETCH_ALLOW cycles later, so the descriptor read meets the
 // rows of that job. The R channel is the slower side, which keeps rows ready behind every
 // descriptor beat, a ready burst of the other ID mostly takes the next beat in the middle of a
-// burst, and the descriptor latency is drawn within the time that the rows of the smallest job
-// take at that rate on this build. PREFETCH_ALLOW covers the rows of the largest
+// burst, and the descriptor latency is drawn up to that wait plus the time that the rows of the
+// smallest job take at that rate on this build. PREFETCH_ALLOW covers the rows of the largest
 // job twice, and the window only just exceeds it, so few admitted jobs wait for their release
 // and a job slot is free when a head is taken.
 class msv_tb_test_read_interleave extends msv_tb_test;
   localparam int R_VALID_PERCENT = 35;
+  // ADMIT_WINDOW - PREFETCH_ALLOW, the longest wait of a prefetch for its granules after the
+  // head is taken
+  localparam int PREFETCH_LAG = 60;
   int job_count = 24;
   int minimum = 8;
 
@@ -723,15 +726,16 @@ class msv_tb_test_read_interleave extends msv_tb_test;
     env.memory.knobs.read_switch_percent = 90;
     env.memory.knobs.r_valid_percent = R_VALID_PERCENT;
     env.memory.knobs.id_latency_min[0] = 16;
-    env.memory.knobs.id_latency_max[0] = window;
+    env.memory.knobs.id_latency_max[0] = PREFETCH_LAG + window;
     env.memory.knobs.id_latency_min[1] = 4;
     env.memory.knobs.id_latency_max[1] = 40;
     env.prefetch_allow = 2 * rows_cycles(msv_pkg::M_MAX / 2, msv_pkg::K_MAX) + 200;
     if (env.prefetch_allow < 1024) env.prefetch_allow = 1024;
-    env.admit_window = env.prefetch_allow + 60;
+    env.admit_window = env.prefetch_allow + PREFETCH_LAG;
     msv_tb_report::note($sformatf(
                         "R valid %0d percent, descriptor latency 16 to %0d, row latency 4 to 40, PREFETCH_ALLOW %0d, ADMIT_WINDOW %0d",
-                        R_VALID_PERCENT, window, env.prefetch_allow, env.admit_window));
+                        R_VALID_PERCENT, PREFETCH_LAG + window, env.prefetch_allow,
+                        env.admit_window));
   endtask
 
   // K in the upper half of the build's range, so rows have several beats where the build
