@@ -119,7 +119,8 @@ class msv_tb_axi_memory;
   longint unsigned pair_wait_start;
   msv_tb_read_burst last_beat_burst;
   int read_interleaves;
-  // +TRACE_READS=1 prints every read burst as it is accepted
+  // +TRACE_READS=1 prints every read burst as it is accepted and every interleaved beat, 2 also
+  // every read beat
   int trace_reads;
 
   bit ar_ready_driven;

@@ -34,29 +34,37 @@ class msv_tb_test_export_padding extends msv_tb_test;
     return boundary - 32 * longint'(lead);
   endfunction
 
+  // Start of an export area of size bytes, in pages of its own, whose segment at offset
+  // starts a random number of beats before a 4 KB boundary
+  function longint unsigned area_start(longint unsigned offset, longint unsigned size, int beats);
+    longint unsigned base;
+    longint unsigned boundary;
+    base = env.firmware.allocate(2 * size + 2 * MARGIN + 8192, 4096);
+    boundary = base + (offset + MARGIN + 32 * longint'(beats) + 4095) / 4096 * 4096;
+    return across(boundary, beats) - offset;
+  endfunction
+
   // Export addresses around 4 KB boundaries, and U columns spaced wider than a column
   function void place_exports(msv_tb_job job);
-    longint unsigned base;
+    longint unsigned sv_size;
+    longint unsigned u_size;
     int column;
-    int extra_beats;
 
-    base = env.firmware.allocate(16384, 4096);
-    job.gram_addr = across(base + 8192, job.gram_beats());
+    job.gram_addr = area_start(0, 32 * job.gram_beats(), job.gram_beats());
 
-    base = env.firmware.allocate(16384 + 256 + 32 * job.k_quads() * job.t, 4096);
+    sv_size = 256 + 32 * job.k_quads() * job.t;
     column = $urandom_range(0, job.t - 1);
     if ($urandom_range(0, 3) == 0) begin
-      job.sv_addr = across(base + 8192, job.sigma_beats());
+      job.sv_addr = area_start(0, sv_size, job.sigma_beats());
     end else begin
-      job.sv_addr = across(base + 8192, job.k_quads()) - 256 - 32 * job.k_quads() * column;
+      job.sv_addr = area_start(256 + 32 * job.k_quads() * column, sv_size, job.k_quads());
     end
 
-    extra_beats = $urandom_range(1, 3);
-    job.u_stride = 32 * (job.u_column_beats() + extra_beats);
-    base = env.firmware.allocate(16384 + 32 + longint'(job.u_stride) * job.t, 4096);
+    job.u_stride = 32 * (job.u_column_beats() + $urandom_range(1, 3));
+    u_size = 32 + longint'(job.u_stride) * job.t;
     column = $urandom_range(0, job.t - 1);
-    job.u_addr = across(base + 8192, job.u_column_beats()) - longint'(job.u_stride) * column -
-        (job.u_int16 ? 32 : 0);
+    job.u_addr = area_start((job.u_int16 ? 32 : 0) + longint'(job.u_stride) * column, u_size,
+                            job.u_column_beats());
   endfunction
 
   function void mark(msv_tb_padding_area area, longint unsigned addr, longint unsigned bytes);
