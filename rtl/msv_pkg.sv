@@ -129,6 +129,9 @@ package msv_pkg;
     EXPORT_U = 2'd2
   } msv_export_e;
 
+  // Export banks, two of each kind, indexed {kind, bank}
+  localparam int unsigned EXPORT_BANKS = 6;
+
   // Descriptor, 64 bytes in memory, word 0 at the lowest address
   typedef struct packed {
     logic [63:0] gram_addr;
@@ -247,11 +250,6 @@ package msv_pkg;
     logic want_v;
     logic u_int16;
   } msv_exp_req_t;
-
-  typedef struct packed {
-    msv_export_e kind;
-    logic bank;
-  } msv_exp_abort_t;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;

@@ -98,8 +98,7 @@ module msv_top
   msv_exp_req_t                                   cmd_dma_exp_req;
   logic                                           cmd_dma_exp_req_valid;
   logic                                           dma_cmd_exp_req_ready;
-  msv_exp_abort_t                                 cmd_dma_exp_abort;
-  logic                                           cmd_dma_exp_abort_valid;
+  logic                        [EXPORT_BANKS-1:0] cmd_dma_exp_abort_banks;
   msv_exp_rsp_t                                   dma_cmd_exp_rsp;
   logic                                           dma_cmd_exp_rsp_valid;
 
@@ -253,8 +252,7 @@ module msv_top
       .cmd_dma_exp_req        (cmd_dma_exp_req),
       .cmd_dma_exp_req_valid  (cmd_dma_exp_req_valid),
       .dma_cmd_exp_req_ready  (dma_cmd_exp_req_ready),
-      .cmd_dma_exp_abort      (cmd_dma_exp_abort),
-      .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
+      .cmd_dma_exp_abort_banks(cmd_dma_exp_abort_banks),
       .dma_cmd_exp_rsp        (dma_cmd_exp_rsp),
       .dma_cmd_exp_rsp_valid  (dma_cmd_exp_rsp_valid),
       .cmd_dma_rec_req        (cmd_dma_rec_req),
@@ -336,8 +334,7 @@ module msv_top
       .cmd_dma_exp_req        (cmd_dma_exp_req),
       .cmd_dma_exp_req_valid  (cmd_dma_exp_req_valid),
       .dma_cmd_exp_req_ready  (dma_cmd_exp_req_ready),
-      .cmd_dma_exp_abort      (cmd_dma_exp_abort),
-      .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
+      .cmd_dma_exp_abort_banks(cmd_dma_exp_abort_banks),
       .dma_cmd_exp_rsp        (dma_cmd_exp_rsp),
       .dma_cmd_exp_rsp_valid  (dma_cmd_exp_rsp_valid),
       .cmd_dma_rec_req        (cmd_dma_rec_req),

@@ -84,8 +84,7 @@ module tb_cmd;
   msv_exp_req_t cmd_dma_exp_req;
   logic cmd_dma_exp_req_valid;
   logic dma_cmd_exp_req_ready = 1'b0;
-  msv_exp_abort_t cmd_dma_exp_abort;
-  logic cmd_dma_exp_abort_valid;
+  logic [EXPORT_BANKS-1:0] cmd_dma_exp_abort_banks;
   msv_exp_rsp_t dma_cmd_exp_rsp = '0;
   logic dma_cmd_exp_rsp_valid = 1'b0;
   msv_rec_req_t cmd_dma_rec_req;
@@ -151,8 +150,7 @@ module tb_cmd;
       .cmd_dma_exp_req        (cmd_dma_exp_req),
       .cmd_dma_exp_req_valid  (cmd_dma_exp_req_valid),
       .dma_cmd_exp_req_ready  (dma_cmd_exp_req_ready),
-      .cmd_dma_exp_abort      (cmd_dma_exp_abort),
-      .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
+      .cmd_dma_exp_abort_banks(cmd_dma_exp_abort_banks),
       .dma_cmd_exp_rsp        (dma_cmd_exp_rsp),
       .dma_cmd_exp_rsp_valid  (dma_cmd_exp_rsp_valid),
       .cmd_dma_rec_req        (cmd_dma_rec_req),
@@ -358,7 +356,11 @@ module tb_cmd;
   bit exp_hold = 1'b0;
   msv_exp_req_t exp_log[$];
   longint unsigned exp_log_tb[$];
-  msv_exp_abort_t abort_log[$];
+  typedef struct {
+    msv_export_e kind;
+    bit bank;
+  } exp_abort_t;
+  exp_abort_t abort_log[$];
   longint unsigned abort_log_tb[$];
 
   // msv_dma answers an export 3 cycles after the B handshake of its last burst: the done flop
@@ -392,14 +394,19 @@ module tb_cmd;
       exp_log.push_back(cmd_dma_exp_req);
       exp_log_tb.push_back(timebase);
     end
-    if (cmd_dma_exp_abort_valid) begin
-      abort_log.push_back(cmd_dma_exp_abort);
-      abort_log_tb.push_back(timebase);
-      foreach (exp_q[i]) begin
-        if (exp_q[i].rsp.kind == cmd_dma_exp_abort.kind && exp_q[i].bank == cmd_dma_exp_abort.bank) begin
-          exp_q[i].held = 1'b0;
-          exp_q[i].rsp.overrun = 1'b1;
-          exp_q[i].due = cyc + 3;
+    for (int b = 0; b < EXPORT_BANKS; b++) begin
+      if (cmd_dma_exp_abort_banks[b]) begin
+        exp_abort_t abort;
+        abort.kind = msv_export_e'(b / 2);
+        abort.bank = b[0];
+        abort_log.push_back(abort);
+        abort_log_tb.push_back(timebase);
+        foreach (exp_q[i]) begin
+          if (exp_q[i].rsp.kind == abort.kind && exp_q[i].bank == abort.bank) begin
+            exp_q[i].held = 1'b0;
+            exp_q[i].rsp.overrun = 1'b1;
+            exp_q[i].due = cyc + 3;
+          end
         end
       end
     end

@@ -573,12 +573,12 @@
   endtask
 
   // Gram exports of two jobs on banks 0 and 1 whose reservations end in the same cycle F, set
-  // by the WRITE_ALLOW each job reads. Bank 0 takes the abort in F, so the abort of bank 1
-  // waits for F + 1, the cycle of a timebase jump. Both exports end at F with the timebase of F.
-  // With answered set, bank 1 is not held, and its last write response arrives at F - 2, which
-  // reaches the reservation in F + 1. That export carries WRITE_OVERRUN and ends at F as well.
+  // by the WRITE_ALLOW each job reads. Both banks are aborted in F, and a timebase jump comes in
+  // F + 1. Both exports end at F with the timebase of F. With answered set, bank 1 is not held,
+  // and its last write response arrives at F - 2, which reaches the reservation in F + 1. That
+  // export carries WRITE_OVERRUN and ends at F as well.
   // Both allowances include the job's latency, so stage 5 finishes before F.
-  task automatic test_stop_queued(input longint signed size, input bit answered);
+  task automatic test_stop_two_banks(input longint signed size, input bit answered);
     job_desc_t d[2];
     msv_record_t rec;
     longint unsigned r[2];
@@ -586,7 +586,7 @@
     longint unsigned reservation_end;
     longint unsigned gap;
     string name;
-    name = $sformatf("stop end, queued abort, %s, jump %0d", answered ? "answered" : "held", size);
+    name = $sformatf("stop end, two banks, %s, jump %0d", answered ? "answered" : "held", size);
     run_one(name);
     ring_setup(0);
     review_stop_aborted = 1'b1;
@@ -625,8 +625,7 @@
             name, ": bank 1 write response at F - 2"});
     end else begin
       check(abort_log.size() == 2 && abort_log[1].bank == 1'b1 &&
-            abort_log_tb[1] == longint'(reservation_end + 1) + size, {
-            name, ": bank 1 stopped in F + 1"});
+            abort_log_tb[1] == reservation_end, {name, ": bank 1 stopped in F"});
     end
     exp_due_tb = 0;
     exp_hold = 1'b0;
@@ -780,9 +779,9 @@
     if (chosen("stop end")) begin
       test_stop_late_accept(5000);
       test_stop_late_accept(-5000);
-      test_stop_queued(5000, 1'b0);
-      test_stop_queued(-5000, 1'b0);
-      test_stop_queued(0, 1'b1);
+      test_stop_two_banks(5000, 1'b0);
+      test_stop_two_banks(-5000, 1'b0);
+      test_stop_two_banks(0, 1'b1);
     end
     if (chosen("huge allow")) begin
       run_one("huge allow");

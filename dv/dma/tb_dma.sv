@@ -63,8 +63,6 @@ module tb_dma;
   msv_exp_req_t exp_req;
   logic exp_req_valid = 1'b0;
   logic exp_req_ready;
-  msv_exp_abort_t exp_abort;
-  logic exp_abort_valid = 1'b0;
   logic [msv_dma_pkg::WR_BANKS-1:0] exp_abort_banks = '0;
   msv_exp_rsp_t exp_rsp;
   logic exp_rsp_valid;
@@ -150,8 +148,6 @@ module tb_dma;
       .cmd_dma_exp_req        (exp_req),
       .cmd_dma_exp_req_valid  (exp_req_valid),
       .dma_cmd_exp_req_ready  (exp_req_ready),
-      .cmd_dma_exp_abort      (exp_abort),
-      .cmd_dma_exp_abort_valid(exp_abort_valid),
       .cmd_dma_exp_abort_banks(exp_abort_banks),
       .dma_cmd_exp_rsp        (exp_rsp),
       .dma_cmd_exp_rsp_valid  (exp_rsp_valid),

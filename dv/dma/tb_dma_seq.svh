@@ -11,7 +11,6 @@ task automatic reset_dut(int unsigned cycles);
   pf_req_valid = 1'b0;
   pf_cancel_valid = 1'b0;
   exp_req_valid = 1'b0;
-  exp_abort_valid = 1'b0;
   exp_abort_banks = '0;
   rec_req_valid = 1'b0;
   foreach (xwr_valid[i]) xwr_valid[i] = 1'b0;

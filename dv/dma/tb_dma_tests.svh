@@ -502,13 +502,11 @@ endtask
 
 task automatic send_abort(msv_export_e kind, bit bank);
   @(negedge clk);
-  exp_abort.kind = kind;
-  exp_abort.bank = bank;
-  exp_abort_valid = 1'b1;
+  exp_abort_banks = msv_dma_pkg::WR_BANKS'(1) << msv_dma_pkg::wr_bank(kind, bank);
   // No read of the bank from the abort cycle on
   xread_forbidden[int'(kind)][bank] = 1;
   @(negedge clk);
-  exp_abort_valid = 1'b0;
+  exp_abort_banks = '0;
 endtask
 
 task automatic send_rec(int unsigned ring, addr_t a, msv_record_t rec);

@@ -49,8 +49,7 @@ module msv_cmd_jobs_formal
   logic [SLOT_W-1:0] cmd_dma_pf_cancel_slot;
   msv_exp_req_t cmd_dma_exp_req;
   logic cmd_dma_exp_req_valid;
-  msv_exp_abort_t cmd_dma_exp_abort;
-  logic cmd_dma_exp_abort_valid;
+  logic [EXPORT_BANKS-1:0] cmd_dma_exp_abort_banks;
   msv_rec_req_t cmd_dma_rec_req;
   logic cmd_dma_rec_req_valid;
   logic cmd_gram_start;
@@ -91,8 +90,7 @@ module msv_cmd_jobs_formal
       .cmd_dma_exp_req        (cmd_dma_exp_req),
       .cmd_dma_exp_req_valid  (cmd_dma_exp_req_valid),
       .dma_cmd_exp_req_ready  (dma_cmd_exp_req_ready),
-      .cmd_dma_exp_abort      (cmd_dma_exp_abort),
-      .cmd_dma_exp_abort_valid(cmd_dma_exp_abort_valid),
+      .cmd_dma_exp_abort_banks(cmd_dma_exp_abort_banks),
       .dma_cmd_exp_rsp        (dma_cmd_exp_rsp),
       .dma_cmd_exp_rsp_valid  (dma_cmd_exp_rsp_valid),
       .cmd_dma_rec_req        (cmd_dma_rec_req),

@@ -12,37 +12,36 @@ module msv_cmd_exports
 ) (
     // Struct ports are shared, and this module reads only some of their fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic           [  CYCLE_W-1:0]                           timebase,
-    input  logic           [  CYCLE_W-1:0]                           time_now,
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic         [     CYCLE_W-1:0]                           timebase,
+    input  logic         [     CYCLE_W-1:0]                           time_now,
     // Job table
-    input  logic                                                     jobs_exports_alloc,
-    input  logic           [   SLOT_W-1:0]                           jobs_exports_alloc_slot,
-    input  logic           [JOB_SLOTS-1:0][  KINDS-1:0]              jobs_exports_need,
-    input  logic           [JOB_SLOTS-1:0]                           jobs_exports_bank,
-    input  logic           [JOB_SLOTS-1:0][  KINDS-1:0][CYCLE_W-1:0] jobs_exports_end,
-    input  msv_desc_t      [JOB_SLOTS-1:0]                           jobs_exports_desc,
-    input  logic           [JOB_SLOTS-1:0][ RING_W-1:0]              jobs_exports_ring,
-    output logic           [JOB_SLOTS-1:0][  KINDS-1:0]              exports_jobs_done,
-    output logic           [JOB_SLOTS-1:0]                           exports_jobs_bus_error,
-    output logic           [JOB_SLOTS-1:0]                           exports_jobs_overrun,
-    output logic           [JOB_SLOTS-1:0][CYCLE_W-1:0]              exports_jobs_wb_time,
+    input  logic                                                      jobs_exports_alloc,
+    input  logic         [      SLOT_W-1:0]                           jobs_exports_alloc_slot,
+    input  logic         [   JOB_SLOTS-1:0][  KINDS-1:0]              jobs_exports_need,
+    input  logic         [   JOB_SLOTS-1:0]                           jobs_exports_bank,
+    input  logic         [   JOB_SLOTS-1:0][  KINDS-1:0][CYCLE_W-1:0] jobs_exports_end,
+    input  msv_desc_t    [   JOB_SLOTS-1:0]                           jobs_exports_desc,
+    input  logic         [   JOB_SLOTS-1:0][ RING_W-1:0]              jobs_exports_ring,
+    output logic         [   JOB_SLOTS-1:0][  KINDS-1:0]              exports_jobs_done,
+    output logic         [   JOB_SLOTS-1:0]                           exports_jobs_bus_error,
+    output logic         [   JOB_SLOTS-1:0]                           exports_jobs_overrun,
+    output logic         [   JOB_SLOTS-1:0][CYCLE_W-1:0]              exports_jobs_wb_time,
     // Stages
-    input  logic                                                     gram_hh_start,
-    input  msv_job_t                                                 gram_hh_job,
-    input  logic                                                     back_ub_start,
-    input  msv_job_t                                                 back_ub_job,
-    input  logic                                                     ub_cmd_done,
-    input  msv_job_t                                                 ub_cmd_job,
+    input  logic                                                      gram_hh_start,
+    input  msv_job_t                                                  gram_hh_job,
+    input  logic                                                      back_ub_start,
+    input  msv_job_t                                                  back_ub_job,
+    input  logic                                                      ub_cmd_done,
+    input  msv_job_t                                                  ub_cmd_job,
     // msv_dma
-    output msv_exp_req_t                                             cmd_dma_exp_req,
-    output logic                                                     cmd_dma_exp_req_valid,
-    input  logic                                                     dma_cmd_exp_req_ready,
-    output msv_exp_abort_t                                           cmd_dma_exp_abort,
-    output logic                                                     cmd_dma_exp_abort_valid,
-    input  msv_exp_rsp_t                                             dma_cmd_exp_rsp,
-    input  logic                                                     dma_cmd_exp_rsp_valid
+    output msv_exp_req_t                                              cmd_dma_exp_req,
+    output logic                                                      cmd_dma_exp_req_valid,
+    input  logic                                                      dma_cmd_exp_req_ready,
+    output logic         [EXPORT_BANKS-1:0]                           cmd_dma_exp_abort_banks,
+    input  msv_exp_rsp_t                                              dma_cmd_exp_rsp,
+    input  logic                                                      dma_cmd_exp_rsp_valid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -76,8 +75,7 @@ module msv_cmd_exports
   logic [TRACKERS-1:0] track_end_reached;
   logic [TRACKERS-1:0] track_drop;
   logic [TRACKERS-1:0] track_stop;
-  logic abort_fire;
-  logic [TRACKER_W-1:0] abort_index;
+  logic [TRACKERS-1:0] track_abort;
   logic [EXP_RSP_DELAY-1:0][CYCLE_W-1:0] timebase_history_q;
   logic [JOB_SLOTS-1:0] wb_seen_q;
   logic [JOB_SLOTS-1:0][CYCLE_W-1:0] wb_cycle_q;
@@ -123,22 +121,15 @@ module msv_cmd_exports
       track_end_reached[i] = track_expired[i] && !track_late_q[i];
       track_drop[i] = track_expired[i] && pend_q[i] && !(exp_valid_q && (exp_index_q == TRACKER_W'(i)));
     end
-    abort_fire  = 1'b0;
-    abort_index = '0;
-    for (int i = TRACKERS - 1; i >= 0; i--) begin
-      if (track_expired[i] && !pend_q[i]) begin
-        abort_fire  = 1'b1;
-        abort_index = TRACKER_W'(i);
-      end
-    end
     for (int i = 0; i < TRACKERS; i++) begin
-      track_stop[i] = track_drop[i] || (abort_fire && (abort_index == TRACKER_W'(i)));
+      track_abort[i] = track_expired[i] && !pend_q[i];
+      track_stop[i]  = track_drop[i] || track_abort[i];
     end
   end
 
-  assign cmd_dma_exp_abort_valid = abort_fire;
-  assign cmd_dma_exp_abort.kind  = msv_export_e'(abort_index[TRACKER_W-1:1]);
-  assign cmd_dma_exp_abort.bank  = abort_index[0];
+  // Every bank past its reservation end is aborted in the same cycle, because msv_dma judges
+  // a late write response against the abort cycle and a queued abort would lose it
+  assign cmd_dma_exp_abort_banks = track_abort;
 
   // One request presented at a time, lowest tracker first
   always_comb begin

@@ -75,14 +75,12 @@ module msv_dma
     output logic                     dma_cmd_pf_rsp_valid,
 
     // Exports
-    input  msv_exp_req_t                  cmd_dma_exp_req,
-    input  logic                          cmd_dma_exp_req_valid,
-    output logic                          dma_cmd_exp_req_ready,
-    input  msv_exp_abort_t                cmd_dma_exp_abort,
-    input  logic                          cmd_dma_exp_abort_valid,
-    input  logic           [WR_BANKS-1:0] cmd_dma_exp_abort_banks = '0,
-    output msv_exp_rsp_t                  dma_cmd_exp_rsp,
-    output logic                          dma_cmd_exp_rsp_valid,
+    input  msv_exp_req_t                cmd_dma_exp_req,
+    input  logic                        cmd_dma_exp_req_valid,
+    output logic                        dma_cmd_exp_req_ready,
+    input  logic         [WR_BANKS-1:0] cmd_dma_exp_abort_banks,
+    output msv_exp_rsp_t                dma_cmd_exp_rsp,
+    output logic                        dma_cmd_exp_rsp_valid,
 
     // Records
     input  msv_rec_req_t cmd_dma_rec_req,
@@ -136,8 +134,6 @@ module msv_dma
   logic                               wr_wsched_done_valid;
   logic            [   EXP_IDX_W-1:0] wr_wsched_done_entry;
   logic                               wr_wsched_done_error;
-  logic            [   WR_BANK_W-1:0] exp_abort_bank;
-  logic            [    WR_BANKS-1:0] exp_abort_banks;
 
   assign axi_awid = ID_WRITE;
   assign axi_awsize = AXSIZE_32B;
@@ -210,12 +206,6 @@ module msv_dma
       .rd_buserr             (dma_cmd_rd_buserr)
   );
 
-  // Export aborts, one bank a cycle or every bank reaching its reservation end at once. The
-  // single abort is kept until msv_cmd drives the bank mask, whose default is no abort.
-  assign exp_abort_bank = wr_bank(cmd_dma_exp_abort.kind, cmd_dma_exp_abort.bank);
-  assign exp_abort_banks = cmd_dma_exp_abort_banks |
-      (WR_BANKS'(cmd_dma_exp_abort_valid) << exp_abort_bank);
-
   // Write scheduling
   msv_dma_wsched u_wsched (
       .clk                  (clk),
@@ -223,7 +213,7 @@ module msv_dma
       .cmd_dma_exp_req      (cmd_dma_exp_req),
       .cmd_dma_exp_req_valid(cmd_dma_exp_req_valid),
       .dma_cmd_exp_req_ready(dma_cmd_exp_req_ready),
-      .exp_abort_banks      (exp_abort_banks),
+      .exp_abort_banks      (cmd_dma_exp_abort_banks),
       .dma_cmd_exp_rsp      (dma_cmd_exp_rsp),
       .dma_cmd_exp_rsp_valid(dma_cmd_exp_rsp_valid),
       .cmd_dma_rec_req      (cmd_dma_rec_req),

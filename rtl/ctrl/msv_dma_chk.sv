@@ -467,7 +467,7 @@ bind msv_dma msv_dma_chk u_dma_chk (
     .dma_cmd_rec_req_ready  (dma_cmd_rec_req_ready),
     .dma_xbuf_rd_valid      (dma_xbuf_rd_valid),
     .dma_chbuf_wr_valid     (dma_chbuf_wr_valid),
-    .exp_abort_banks        (exp_abort_banks),
+    .exp_abort_banks        (cmd_dma_exp_abort_banks),
     .alloc_idx              (u_wsched.alloc_idx),
     .entry_valid            (u_wsched.entry_valid),
     .entry_aborted          (u_wsched.entry_aborted),
