@@ -343,12 +343,15 @@ mid-traffic.
      - R3-5
    * - ``overrun_jump``
      - WRITE_ALLOW 64 and write responses held for the time from the first
-       Gram burst to past both jumps. In each of two rounds, earlier jobs
-       fill the 32 outstanding write bursts, so a victim export issues
-       nothing before its reservation end F, and an export of another bank
-       is stopped in the same cycle F: a Gram victim beside a U export
-       (its bank also still waiting for an older Gram export's
-       responses), then a U victim beside a Gram export. A jump of +7,000
+       Gram burst to past both jumps. In each of two rounds, an older
+       export of the victim's bank holds the bank's whole share of the
+       write tracker, so the victim export issues nothing before its
+       reservation end F, and an export of another bank is stopped in the
+       same cycle F: a SIGMA and V victim (T = 1) behind nine SIGMA and V
+       bursts, beside a U export, then a U victim behind eight U bursts,
+       beside a Gram export. The victims also carry WRITE_OVERRUN because
+       an overrun export of their bank still holds the share (interface
+       specification, Concurrent events). A jump of +7,000
        follows F by one cycle and one of −2,500 comes 200 cycles later.
        The record of every job must give WRITE_OVERRUN and TIMEBASE_JUMP,
        finish_time the timebase of the finish cycle, and wb_time the

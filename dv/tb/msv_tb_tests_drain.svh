@@ -525,15 +525,16 @@ class msv_tb_test_write_allow_change extends msv_tb_test;
   endtask
 endclass
 
-// A timebase jump between a stopped export's reservation end F and its abort. Write responses
-// come back only after a long stall, so earlier jobs fill the 32 outstanding write bursts and
-// the victim export issues nothing before its F. A second export of another bank is stopped
-// in the same cycle F, so one of the two stops comes after F. A forward jump follows F by one
-// cycle and a backward jump comes 200 cycles later. The victim ends at F, so its record must
-// hold the timebase sampled in cycle F. The first round has a Gram victim beside a stopped U
-// export, and its Gram bank still waits for the write responses of an older Gram export. The
-// second round has a U victim beside a stopped Gram export. Every end is worked out here from
-// the cycles of F and of the write responses, and the timebase that the block saw then.
+// A timebase jump right after a stopped export's reservation end F. Write responses come back
+// only after a long stall, so an older export of the victim's bank still holds the bank's
+// whole share of the write tracker, and the victim export issues nothing before its F. A
+// second export of another bank is stopped in the same cycle F. A forward jump follows F by
+// one cycle and a backward jump comes 200 cycles later. The victim ends at F, so its record
+// must hold the timebase sampled in cycle F. The first round has a SIGMA and V victim (T = 1)
+// beside a stopped U export, behind the nine SIGMA and V bursts of an older job. The second
+// round has a U victim beside a stopped Gram export, behind the eight U bursts of an older
+// job. Every end is worked out here from the cycles of F and of the write responses, and the
+// timebase that the block saw then.
 class msv_tb_test_overrun_jump extends msv_tb_test;
   localparam int unsigned ALLOW = 64;
   localparam longint signed FORWARD = 7000;
@@ -649,8 +650,8 @@ class msv_tb_test_overrun_jump extends msv_tb_test;
 
   function msv_tb_job make_job(int m, bit [3:0] out_mask);
     msv_tb_job job;
-    job = env.fixed_job(build_m(m), build_k(8), (out_mask == 4'b1000) ? 1 : build_k(8), 1,
-                        out_mask);
+    job = env.fixed_job(build_m(m), build_k(8),
+                        (out_mask == 4'b1000 || out_mask == 4'b0011) ? 1 : build_k(8), 1, out_mask);
     job.allowed_flags = 4'b1101;
     return job;
   endfunction
@@ -714,17 +715,18 @@ class msv_tb_test_overrun_jump extends msv_tb_test;
     end
   endtask
 
-  // A Gram victim on the bank of the first job's Gram export, beside the second job's U
-  task gram_victim();
+  // A SIGMA and V victim on the bank of the first job's SIGMA and V export, beside the second
+  // job's U
+  task sv_victim();
     msv_tb_job jobs[$];
     msv_tb_job victim;
     jobs.push_back(make_job(64, 4'hf));
     jobs.push_back(make_job(64, 4'b0111));
     place_earliest(jobs, env.now() + env.earliest_lead() + 200);
-    victim = make_job(16, 4'b1000);
-    place_collider("Gram victim", victim, 0, reservation_end(jobs[1], 2));
+    victim = make_job(16, 4'b0011);
+    place_collider("SIGMA and V victim", victim, 1, reservation_end(jobs[1], 2));
     jobs.push_back(victim);
-    run_round("Gram victim", jobs, victim, 0, jobs[1], 2);
+    run_round("SIGMA and V victim", jobs, victim, 1, jobs[1], 2);
   endtask
 
   // A U victim behind two jobs that fill the write port, beside a later job's Gram export
@@ -744,7 +746,7 @@ class msv_tb_test_overrun_jump extends msv_tb_test;
   endtask
 
   task body();
-    gram_victim();
+    sv_victim();
     u_victim();
   endtask
 endclass
