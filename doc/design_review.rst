@@ -301,10 +301,11 @@ page.
        be read with either value.
      - medium
      - WRITE_ALLOW and PREFETCH_ALLOW are read by each job when its
-       admission check begins, and the reservation keeps that end.
+       admission check begins, in the cycle after its selection, and the
+       reservation keeps that end.
      - msv_cmd unit test ``write allow in flight``, top-level test
-       ``write_allow_change``. A write during the check itself is not
-       tested.
+       ``write_allow_change``. msv_cmd unit test ``write allow at
+       check`` writes it in every cycle of one check.
    * - R2-6
      - A stopped export that ends before the deadline: DEADLINE_MISS could
        be read as set, because the results were never all written.
@@ -487,17 +488,17 @@ showed a fault or two readings.
        (seven 1-beat bursts and a 256-cycle response give about 114).
      - medium
      - The limit is stated and raised from 16 to 32 outstanding write
-       bursts. The shortfall that remains for slow responses and short
-       bursts is listed as a known issue.
+       bursts, later split into fixed shares per export bank (review of
+       the write tracker shares, below).
      - ``make dma-share`` (sweep of the response latency) and the unit
-       entry ``dma-share-slow``, which fails and is listed in
-       ``dv/known_failures.txt``.
+       entry ``dma-share-slow``.
    * - R3-5
      - Which bytes are left unwritten with WSTRB low: only the tail of an
        export's last beat, or the padding after every column.
      - low
      - The padding after every segment is never written.
-     - None yet.
+     - Top-level test ``export_padding`` (canary around and between
+       every segment, ci tier on K_MAX 8).
    * - R3-6
      - A segment that starts exactly on a 4 KB boundary has c = 0 under
        "starts c beats before a 4 KB boundary".
@@ -517,7 +518,7 @@ showed a fault or two readings.
        32-bit sum would wrap to 80 cycles.
      - low
      - The bound is formed at full width and never wraps.
-     - None yet.
+     - msv_cmd unit test ``huge allow``.
    * - R3-9
      - The interval target of 2,500 cycles at M = 64, K = 16, T = 16 with
        export addresses chosen so that every U column crosses a 4 KB
@@ -526,3 +527,137 @@ showed a fault or two readings.
      - The export bank bound is 2,262 cycles in that worst case, below the
        target. The Schedule page gives it.
      - Worked from the schedule table, not run.
+
+Review of the write tracker shares
+----------------------------------
+
+The single write tracker of 32 bursts let short bursts of a few banks, or
+records, fill it, so that every bank waited for the oldest response and an
+export could miss its drain bound with memory inside WRITE_ALLOW. The 32
+entries were split into fixed shares, five per export bank and two for
+the records, and the Exports section now states the condition under which
+the drain bound holds. The first draft of that text was reviewed from the
+requirements and the interface specification alone, and the findings
+below were fixed in the text, the RTL or the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - The lateness formula ⌊(N − 1)/5⌋ × (R − 448) for slow responses
+       contradicted the stop at F and was wrong both ways (U export of
+       64 bursts at 560 cycles, five bursts at 560 cycles, one burst at
+       400 cycles with WRITE_ALLOW 256).
+     - high
+     - Formula dropped. An export that misses the condition is stopped
+       at F and ends at its last issued burst's response or F, whichever
+       is later, by F + 20 + L (at most 21 beats left at F). The U
+       export of 64 bursts is the example (ends by F + 580).
+     - ``make dma-share`` beyond the limit (responses after 449 to 601
+       cycles with WRITE_ALLOW 256, and 449, 560, 600 with WRITE_ALLOW
+       449 and 1,000): every export open at its reservation end is
+       aborted there by the testbench and must end at the later of F
+       and its last response, answered three cycles after that
+       response, and by F + 20 + L. Also in ``make dma-test``
+       (share limit case at 560 cycles).
+   * - W2
+     - Every write carries AW ID 0 and responses return in issue order,
+       so "a bank waits only for its own responses" was false and the
+       scope of "every write response" was open.
+     - high
+     - One AW ID kept. The condition is on every write response on the
+       port, with L measured at the port including the wait behind older
+       responses. The text now says that a bank never waits for a
+       tracker entry another bank holds.
+     - Wording. The unit share test measures L at the port.
+   * - W3
+     - The condition for the drain bound left out AW and W
+       backpressure (Gram at K = 12 with WREADY low for 500 cycles, or a
+       10-cycle WREADY stall at WRITE_ALLOW 256).
+     - medium
+     - The condition, and the sentence on the reset WRITE_ALLOW, require
+       ``axi_awready`` and ``axi_wready`` high from the export's request
+       to its last response.
+     - Wording. Stalled channels that overrun: msv_dma unit test overrun
+       cases (AW, W and B stalls).
+   * - W4
+     - A stopped export's outstanding bursts meet the next export of the
+       bank; the text allowed neither their counting against the share
+       nor a second share.
+     - medium
+     - The share belongs to the bank and the old bursts count against
+       it. The next export waits for them and can carry WRITE_OVERRUN
+       itself. Row added to Concurrent events. The bound's condition
+       excludes stopped exports still outstanding at the request.
+     - RTL behaviour unchanged: checker assertion a_bank_entries (bank
+       count equals the sum over its entries, old and new) and the
+       msv_dma unit overrun cases with handover (next export requested
+       while the aborted one has bursts in flight). The overrun of the
+       next export itself is not provoked by a test.
+   * - W5
+     - The proof ended at "112 × N + WRITE_ALLOW after the request"
+       without the request cycle, while completion needs F − 3.
+     - low
+     - Request two cycles after the producer's finish, joining the round
+       one cycle later (seven at most when three producers finish
+       together, since msv_cmd presents requests two cycles apart).
+       With E(j) ≤ 112 × j − 12 the last response comes at least two
+       cycles ahead of F − 3.
+     - The unit share test sets F two cycles before the request is
+       taken plus 112 × N (N from the segment rules) plus WRITE_ALLOW and
+       requires every export to answer by F up to the limit
+       (``make dma-share``, ``make dma-share-slow``, ``make dma-test``).
+   * - W6
+     - Admission still explained 112 as seven bursts of 16 beats, and
+       "turn" meant both 100 and 112 cycles.
+     - low
+     - Admission gives the reason for 112 once (one turn of 100 and a
+       share wait of 450 within five bursts' 560). A turn is 100 cycles
+       everywhere.
+     - Wording.
+   * - W7
+     - The share limit could not be checked from the port: it counted
+       from "address issued", so a granted burst waiting on AWREADY was
+       undefined.
+     - low
+     - An entry is held from the cycle after the grant through the cycle
+       after the response handshake. RTL (msv_dma_wsched) and checker
+       (a_bank_share, a_bank_entries, a_share_sum) count from the grant.
+       AWID stays 0 (W2), so the testbench tells banks apart by address
+       region and counts from the AW handshake, which never exceeds the
+       count from the grant.
+     - Checker assertions in every msv_dma unit run (``make dma-test``).
+   * - W8
+     - ``make dma-share`` covered 11 to 401 cycles only, neither the
+       limit nor beyond it nor WRITE_ALLOW above 448.
+     - low
+     - Range 11 to 601 cycles plus 448 and 449, and three latencies
+       beyond the limit with WRITE_ALLOW 449 and 1,000. Beyond the limit
+       the test checks the end rule and bound of W1.
+     - ``make dma-share``.
+   * - W9
+     - R meant both the release and the response latency.
+     - low
+     - The response latency is L.
+     - Wording.
+   * - W10
+     - The cycle of the export's request and of joining the round, and
+       the event from which the two data-path cycles count, were not
+       given.
+     - low
+     - Given in Exports (request at finish + 2, join at + 3, at most + 7;
+       the two cycles follow the grant).
+     - As W5.
+   * - W11
+     - Open wording: which responses the condition covers, the end for
+       WRITE_ALLOW < L ≤ 448, and how many beats are in flight at F.
+     - low
+     - All responses on the port (W2). Any miss of the condition leads
+       to the stop rule (W1). At most 21 beats are left at F.
+     - As W1.

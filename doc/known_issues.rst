@@ -10,60 +10,31 @@ reported without failing the run.
 Failing tests
 -------------
 
-Two tests fail and are listed in ``dv/known_failures.txt``. The unit
-entry ``dma-share-slow`` shows a design fault of the write port (below).
-The top-level run ``read_interleave`` seed 1 on the M_MAX = 32 build, in
-the full tier, misses its own case. All twelve jobs run
-with outcome OK and every export matches the model, but the memory model
-never returns a read beat between the beats of another burst, so the test
-reports that it missed its case. The fault is in the test, not the RTL.
-Its descriptor latency and admission window are sized for the rows of
-M = 128, and with at most 32 rows of at most four beats the rows of one
-job are read before the next descriptor returns. On M_MAX = 64 the same
-seed passes with only four interleaved beats, so the margin is small
-there as well.
+No test of ``make test`` fails, and ``dv/known_failures.txt`` is empty.
 
 Design faults not yet fixed
 ---------------------------
 
-* The write tracker can still hold up the write port when write responses
-  are slow and the bursts are short (medium). With 32 outstanding write
-  bursts, an export burst waits longer than the 112 cycles that the drain
-  bound books once responses take 150 cycles or more with one-beat bursts,
-  or 390 cycles or more with the 16-beat Gram and U bursts (default build,
-  ``make dma-share``, longest waits 121 and 122 cycles). In the K_MAX 8
-  build, whose longest bursts are 9 beats, responses of 256 cycles already
-  give waits of up to 148 cycles. WRITE_ALLOW resets to 256, so an export
-  of short bursts can get WRITE_OVERRUN on memory that answers within
-  WRITE_ALLOW. That is reasoned from the per-burst waits and not shown at
-  the top level. The wait falls by about 1.4 cycles for each entry added
-  (16 entries fail from 120 cycles with one-beat bursts, 32 from 150 and 64
-  from 190), so keeping 112 cycles with one-beat bursts up to 256 would
-  need about 128 entries of 70 bits. The unit entry ``dma-share-slow``
-  (responses of 256 and 400 cycles, K_MAX 8) fails for this reason and is
-  listed in ``dv/known_failures.txt``. A drain bound that grows with
-  WRITE_ALLOW would close it and needs the same review as the burst count.
-* The lane banks of the Householder store (``msv_hh_store``) are read and
-  written at the same address in one cycle on the K_MAX = 32 builds in
-  runs with jobs of large K, for example 840 ``msv_ram_chk`` warnings in
-  ``corners`` seed 2 on M_MAX = 32 and on M_MAX = 64, and 120 in
-  ``large_k`` seed 1 on M_MAX = 64. The K_MAX = 16 runs raise none. These
-  banks map to register-file macros. In five runs (three on K_MAX 16, two
-  on M_MAX 32) a copy of the RAM wrapper that returns the old word
-  inverted on every collision gave the same logs and bit-exact exports,
-  so the word read in that cycle was not used there, but that is not
-  shown in general, and the read is not yet suppressed as it now is in
-  the msv_dcvec lanes.
-* The timebase of a stopped export's end is formed as
-  F + (timebase − internal counter) in the cycle its abort is issued
-  (msv_cmd_exports). That is the timebase of cycle F unless a timebase
-  jump falls between F and a later abort, which happens when the export's
-  request was accepted after F or another bank's abort took cycle F
-  (low). No test places a jump there.
+* The drain bound holds only while every write response on the port
+  arrives within WRITE_ALLOW and within 448 cycles of its burst's last
+  beat, with ``axi_awready`` and ``axi_wready`` high (interface
+  specification, section Exports). Beyond 448 cycles an export of more
+  than five short bursts waits for its bank's share of the write tracker
+  and can get WRITE_OVERRUN although the memory answers within a larger
+  WRITE_ALLOW. This is a stated limit of the port, not a hidden fault, but
+  a WRITE_ALLOW above 448 buys less than its value suggests. Shown by
+  ``make dma-share`` beyond the limit, where every export open at its
+  reservation end stops there and ends as the specification says.
+* A stopped export whose bursts are still outstanding holds its bank's
+  share, so the next job's export of that bank can wait for them and carry
+  WRITE_OVERRUN itself (interface specification, Concurrent events). The
+  checker assertions cover the share counts, but no test provokes the
+  second overrun.
 * Power, not function (low): every merged msv_dcvec lane reads its Q RAM
   in every issue cycle of the merge multiply, although its word is taken
   in one of them, and the result write reads the Q RAM of lanes at or
-  above K.
+  above K. The matrix-vector reads of the Householder store likewise
+  enable every lane bank, including lanes at or below k and at or above K.
 
 Missed targets
 --------------
@@ -169,31 +140,38 @@ Not built or not run
   reached. The split of the job table into msv_cmd_jobs and
   msv_cmd_exports was checked against the old module by an equivalence
   miter only to depth 8, besides the unit test and the proofs.
-* The full tier of the top-level regression ran in part on the RTL before
-  this round's changes: M_MAX 64 45 of 55 lines passed (random seeds 5 to
-  10 and 13 to 16 not run), M_MAX 32 36 passed and ``read_interleave``
-  failed (listed above) with 18 lines not run, K_MAX 16 49 passed with six
-  random seeds not run. The default build's full tier was not run. On the
-  final RTL the new drain tests ran on K_MAX 8 and 16 only, so the
-  default-build ``s2_drain`` and ``slow_writes`` run only in ``make test``
-  and the default-build overrun and stall tests not at all.
+* The full tier of the top-level regression ran whole on M_MAX 64 (55 of
+  55 lines passed) and K_MAX 16 (59 of 59) on the RTL of commit 4073d56,
+  before this round's Householder store, write tracker, export abort and
+  stopped-export changes (``make tb-test BUILD=<build>``). On the final
+  RTL it ran only in part: the K_MAX 8 lines of the write port tests
+  (``slow_writes``, overrun, stall and drain, 15 passed) and the new tests
+  ``read_interleave`` (K_MAX 8, K_MAX 16 and M_MAX 32, three to five seeds
+  each) and ``export_padding`` (K_MAX 8, K_MAX 16 and M_MAX 32). The full
+  tiers of the default and M_MAX 32 builds were not run, so the
+  default-build overrun, stall and ``read_interleave`` lines have never
+  run. ``read_interleave`` on M_MAX 64 passed with only five interleaved
+  beats on the older stimulus, and the resized test was not run there.
 * The top level was run with the RAM macro models
   (``+define+MSV_RAM_MACROS``) only on three K_MAX 16 runs, which pass
-  bit-exact with logs equal to the flop-RAM runs. The macro models return
-  the old word on a read and write of one address, like the flop RAMs, so
-  what the real macro returns is still open for the Householder store
-  (above).
+  bit-exact with logs equal to the flop-RAM runs. The Householder store
+  and the msv_dcvec lane RAMs now never read a word in the cycle it is
+  written (their checkers fail on it), so what a macro returns in that
+  case no longer matters there.
 * No top-level test posts more descriptors than job slots on several
   rings with an expected outcome, because that outcome depends on retire
   times. The job slots are exercised by the one-ring streams (``random``
   with ``+RINGS=1``, 12 and 24 jobs), ``s3_late_rows`` and the msv_cmd
   unit test.
-* Review findings without a test: the padding after every segment of an
-  export left unwritten (R3-5), WRITE_ALLOW large enough that a 32-bit sum
-  would wrap (R3-8), and a WRITE_ALLOW write during a job's admission check
-  (R2-5). The U FP32 and Gram shapes of R2-3 pass on the old RTL too,
-  because no top-level traffic put them past the old bound, so their
+* The U FP32 and Gram shapes of review finding R2-3 pass on the old RTL
+  too, because no top-level traffic put them past the old bound, so their
   tests check only the new one.
+* The Householder store fix (a later update row reads only the lanes it
+  writes back) was shown by the msv_hh unit test on K_MAX 8, 16 and 32 (no
+  collision, dumps byte-identical to the old RTL) and by ``corners`` seed 2
+  and ``large_k`` seed 1 on M_MAX 32 (840 and 120 collisions before, none
+  after, exports matching the model). ``large_k`` on M_MAX 64 was not run
+  after the fix, and msv_hh_store was not synthesized again.
 * msv_cmd meets 3 ns again (Synthesis, units table). The timing changes of
   the ring selection and of the wb_time choice were checked against the
   old modules by equivalence miters outside the repository: msv_cmd_admit
