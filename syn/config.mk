@@ -14,7 +14,9 @@ export VERILOG_DEFINES ?=
 export SDC_FILE = $(MSV_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# MSV_SHARE=0 skips the SAT-based resource sharing pass, which stalls on the flattened design
+MSV_SHARE ?= 1
+export SYNTH_ARGS = -noabc $(if $(filter 0,$(MSV_SHARE)),-noshare)
 export SYNTH_HIERARCHICAL ?= 0
 # The area script maps in one pass, the speed script in five, too slow past 100,000 cells
 export ABC_AREA ?= 0

@@ -5,7 +5,8 @@ BUILD ?= default
 # (macro placement, timing repair) would take hours
 SYN_STAGE ?= floorplan
 SYN_DIR = build/syn/$(BUILD)
-SYN_UNIT_DIR = $(SYN_DIR)/$(UNIT)
+# A run with kept blocks has a folder of its own beside the flattened run of the same unit
+SYN_UNIT_DIR = $(SYN_DIR)/$(UNIT)$(if $(SYN_KEEP),-kept)
 SYN_RESULTS ?= $(SYN_DIR)/results.txt
 SYN_OPS = msv_fp_add msv_fp_mul msv_fp_cmac msv_fp_div msv_fp_recip msv_fp_sqrt \
           msv_fp_i2f msv_fp_f2i16
@@ -53,33 +54,47 @@ SYN_DEFINES = $(shell sed -n 's/^+define+\(.*\)/-D \1/p' rtl/builds/msv_$(BUILD)
 
 ABC_AREA ?= 0
 SYN_HIER ?= 0
+# SHARE=0 skips the SAT-based resource sharing pass of Yosys (synth -noshare)
+SHARE ?= 1
 SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
            DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSV_ROOT=$(CURDIR) UNIT=$(UNIT) \
            MSV_FILES="$(addprefix $(CURDIR)/,$(SYN_FILES))" \
            VERILOG_DEFINES="$(SYN_DEFINES)" ABC_AREA=$(ABC_AREA) SYNTH_HIERARCHICAL=$(SYN_HIER) \
+           MSV_SHARE=$(SHARE) \
            VERILOG_TOP_PARAMS="$(SYN_PARAMS)" WORK_HOME=$(CURDIR)/$(SYN_UNIT_DIR)
-SYN_STA_STEM = $(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan)
+SYN_STA_STEM = $(if $(SYN_KEEP),1_2_cut,$(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan))
 SYN_NETLIST_DIR = $(SYN_UNIT_DIR)/results/asap7/$(UNIT)/base
 
 .PHONY: synth synth-ops synth-units synth-top synth-join synth-hold
 
-# A command prefix for the memory-hungry steps, such as a lock shared with other large jobs
+# Command prefixes: SYN_LOCK for the timing step and SYN_LOCK_SYNTH for the Yosys step, such
+# as a lock shared with other large jobs, and SYN_CAP for every Yosys and OpenROAD step, such as
+# a time limit
 SYN_LOCK ?=
+SYN_LOCK_SYNTH ?=
+SYN_CAP ?=
+# SYN_KEPT_PATHS=0 leaves out the slow reports into and out of the kept blocks, and
+# SYN_KEPT_INPUTS=0 times no path that starts at a kept block
+SYN_KEPT_PATHS ?= 1
+SYN_KEPT_INPUTS ?= 1
 
 synth:
 	@test -n "$(UNIT)" || { echo "synth: set UNIT=<module>"; exit 1; }
 	@mkdir -p $(SYN_UNIT_DIR)
 ifeq ($(strip $(SYN_KEEP)),)
-	$(SYN_FLOW) synth $(if $(filter synth,$(SYN_STAGE)),,floorplan)
-	$(SYN_LOCK) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
+	$(SYN_LOCK_SYNTH) $(SYN_CAP) $(SYN_FLOW) synth $(if $(filter synth,$(SYN_STAGE)),,floorplan)
+	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
 	  MSV_STA_STEM=$(SYN_STA_STEM) MSV_STA_PATHS="$(SYN_PATHS)" > $(SYN_UNIT_DIR)/sta.log 2>&1
 else
-	$(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_KEEP)" $(CURDIR)/$(SYN_NETLIST_DIR)/1_2_yosys.v
-	env CUT_DIR=$(SYN_NETLIST_DIR) CUT_TOP=$(UNIT) CUT_KEEP="$(SYN_KEEP)" \
+	$(SYN_LOCK_SYNTH) $(SYN_CAP) $(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_KEEP)" \
+	  $(CURDIR)/$(SYN_NETLIST_DIR)/1_2_yosys.v
+	$(SYN_CAP) env CUT_DIR=$(SYN_NETLIST_DIR) CUT_TOP=$(UNIT) CUT_KEEP="$(SYN_KEEP)" \
 	  yosys -c syn/cut.tcl > $(SYN_UNIT_DIR)/cut.log 2>&1
 	cp syn/constraint.sdc $(SYN_NETLIST_DIR)/1_2_cut.sdc
-	$(SYN_LOCK) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
-	  MSV_STA_STEM=1_2_cut MSV_STA_PATHS="$(SYN_PATHS)" > $(SYN_UNIT_DIR)/sta.log 2>&1
+	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
+	  MSV_STA_STEM=1_2_cut MSV_STA_PATHS="$(SYN_PATHS)" MSV_STA_KEPT=$(SYN_KEPT_PATHS) \
+	  MSV_STA_KEPT_INPUTS=$(SYN_KEPT_INPUTS) \
+	  > $(SYN_UNIT_DIR)/sta.log 2>&1
 endif
 	@python3 syn/slack.py $(UNIT) $(BUILD) $(if $(SYN_KEEP),kept,$(SYN_STAGE)) $(SYN_UNIT_DIR) \
 	  $(SYN_RESULTS) $(SYN_KEEP)
@@ -132,13 +147,13 @@ synth-join:
 	  JOIN_LIBS="$(SYN_JOIN_LIBS)" JOIN_NETLISTS="$(SYN_JOIN_NETLISTS)" \
 	  JOIN_STAT=$(SYN_UNIT_DIR)/reports/synth_stat.txt yosys -c syn/join.tcl > $(SYN_UNIT_DIR)/join.log 2>&1
 	cp syn/constraint.sdc $(SYN_NETLIST_DIR)/1_synth.sdc
-	$(SYN_LOCK) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
+	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=msv_sta \
 	  MSV_STA_STEM=1_synth MSV_STA_PATHS="$(SYN_PATHS)" > $(SYN_UNIT_DIR)/sta.log 2>&1
 	@python3 syn/slack.py $(UNIT) $(BUILD) join $(SYN_UNIT_DIR) $(SYN_RESULTS)
 
 # Hold paths of a unit already run with make synth, on the same netlist and with the same settings
 synth-hold:
 	@test -n "$(UNIT)" || { echo "synth-hold: set UNIT=<module>"; exit 1; }
-	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hold.tcl RUN_LOG_NAME_STEM=msv_hold \
+	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hold.tcl RUN_LOG_NAME_STEM=msv_hold \
 	  MSV_STA_STEM=$(SYN_STA_STEM) > $(SYN_UNIT_DIR)/hold.log 2>&1
 	@grep -E "^corner|slack \\(" $(SYN_UNIT_DIR)/hold.log

@@ -34,13 +34,14 @@ with open(f"{unit_dir}/sta.log") as handle:
         if re.match(r"path (\S+) unmatched$", line):
             unmatched.append(line.split()[1])
             continue
+        # A report holds one path per path group (clk, and asynchronous where a reset
+        # synchronizer drives the recovery checks), so we keep the worst
         value = re.match(r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", line)
         if value and corner:
-            if path:
-                paths[(path, corner)] = float(value.group(1))
-            else:
-                slack[(corner, check)] = float(value.group(1))
-            corner = check = path = None
+            key = (path, corner) if path else (corner, check)
+            table = paths if path else slack
+            found = float(value.group(1))
+            table[key] = found if table.get(key) is None else min(table[key], found)
 
 wanted = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
 missing = [key for key in wanted if key not in slack]

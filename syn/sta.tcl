@@ -13,10 +13,22 @@ set_false_path -from [get_ports rst_n]
 # A kept block's clock pin becomes an output port of the cut netlist and carries no data
 set_false_path -to [get_ports -quiet {*.clk}]
 
+# MSV_STA_KEPT_INPUTS=0 leaves the kept blocks' outputs unconstrained. On msv_top, their 160,000
+# input delays each seed an arrival tag of its own, and the first timing update does not finish.
+if {[env_var_or_empty MSV_STA_KEPT_INPUTS] eq "0"} {
+  set kept_outputs [get_ports -quiet -filter "direction == input" {*.*}]
+  if {[llength $kept_outputs] > 0} {
+    unset_input_delay -clock clk $kept_outputs
+  }
+}
+
 # High-fanout nets leave synthesis unbuffered. We buffer them as the flow does after global
 # placement, so the report shows logic paths instead of single gates driving hundreds of pins.
+# MSV_STA_REPAIR=0 leaves them unbuffered, for a netlist where the buffering does not finish.
 source $::env(PLATFORM_DIR)/setRC.tcl
-repair_design -pre_placement
+if {[env_var_or_empty MSV_STA_REPAIR] ne "0"} {
+  repair_design -pre_placement
+}
 
 foreach corner $::env(CORNERS) {
   puts "corner $corner setup"
@@ -44,6 +56,9 @@ foreach item [env_var_or_empty MSV_STA_PATHS] {
 # Then the paths leaving and entering the kept blocks, whose ports carry a dot in the cut
 # netlist. These reports are slow on a unit with thousands of block pins.
 foreach {kind direction} {from input to output} {
+  if {[env_var_or_empty MSV_STA_KEPT] eq "0"} {
+    break
+  }
   set ports [get_ports -quiet -filter "direction == $direction" {*.*}]
   if {[llength $ports] > 0} {
     lappend named [list "kept_$kind" $kind $ports]

@@ -21,7 +21,12 @@ committed.
 | `make synth-hold UNIT=<module>` | the worst hold path from a register and the count of failing hold endpoints from input ports, on a netlist of `make synth` |
 
 None of these is part of CI. `SYN_LOCK` puts a command prefix in front of the
-timing step, such as a lock shared with other large jobs. `ABC_AREA=1`
+timing step and `SYN_LOCK_SYNTH` in front of the Yosys step, such as a lock
+shared with other large jobs, and `SYN_CAP` in front of every Yosys and
+OpenROAD step, such as `timeout 90m`. A run with kept blocks writes to
+`build/syn/<build>/<unit>-kept/`, so it does not overwrite the flattened run
+of the same unit. `SHARE=0` skips the resource sharing pass of Yosys (section
+Whole design). `ABC_AREA=1`
 selects the flow's one-pass area mapping script instead of the five-pass
 speed script, which took most of a seven-minute run on the 82,000-cell
 Householder store. The area script's netlists are usually a little slower. A unit that is instantiated
@@ -394,6 +399,79 @@ merge lane into the first stage of the shared adder 2 still misses by
 treatment as the solver's. The path from msv_dc_seq into the decode
 registers is timed only from the 300 ps budget on `ahead`.
 
+### Whole design
+
+The whole design is synthesized at K_MAX 8 with the blocks of
+`SYN_KEEP_msv_top` kept, the lanes, stores, scalar chain, D&C lane blocks and
+FP operators:
+
+    make synth UNIT=msv_top BUILD=k8 KEEP=1 ABC_AREA=1 SYN_KEPT_PATHS=0 SYN_KEPT_INPUTS=0 NUM_CORES=1
+
+The kept instances are 8 × msv_hh_lane, msv_hh_store, msv_hh_scalar,
+16 × msv_gram_lane, 8 × msv_back_lane, msv_back_sort, msv_back_store,
+16 each of msv_dcsec_lane, msv_dcvec_lane and msv_dc_lane_ops (two engines
+of eight lanes), and 42 × msv_fp_add, 27 × msv_fp_mul, 8 × msv_fp_cmac,
+msv_fp_recip, msv_fp_sqrt, 18 × msv_fp_i2f and 8 × msv_fp_f2i16 outside
+them. Figures for commit 9b2ec27. Slack in ps, area in µm² including the
+macros of the rest.
+
+| Unit | Rest cells | Rest area | Macros in the rest | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|
+| msv_top, K_MAX 8 | 516,082 | 91,740 | 54 | 626.5 | 12.6 | 1811.0 | 12.1 |
+
+The macros of the rest are 8 × `fakeram7_64x256` (msv_chbuf),
+18 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` and
+12 × `fakeregfile_32x46`. The kept blocks have not been synthesized at
+K_MAX 8, because the cut netlist does not need them, so the area of the whole
+design is not given.
+
+The worst setup path at the slow corner is the schedule calculator of
+msv_cmd again (`u_cmd.u_admit.u_calc.desc_s1[41]` to `lat_s2[182]`), as in
+the msv_cmd row above. At the fast corner it runs from the `timebase` input
+port to `u_cmd.u_fetch.fetch_admit_head`. The worst hold paths are
+`timebase[0]` to `u_cmd.u_jobs.u_exports.timebase_history_q[0]` at the slow
+corner and `u_ubuild.u_pack.beat[0]` into the address of a column buffer
+macro of the pack stage at the fast one. The top level has its own reset
+synchronizer, whose output is timed, so every report also holds a recovery
+or removal path from `u_reset_sync.sync_q[1]` (at least 2,753 ps of
+recovery and 83.8 ps of removal slack). `slack.py` takes the worse of the two
+path groups.
+
+`SYN_KEPT_INPUTS=0` removes the input delays from the kept blocks' outputs,
+so no path that starts in a kept block is timed, and `SYN_KEPT_PATHS=0`
+leaves out the reports into and out of the kept blocks. Paths from the rest
+into a kept block are timed as before. With the usual constraints on all
+160,772 port bits of the cut netlist, the timing step was stopped at its
+90-minute limit (1 h 33 min of wall time, 2.6 GB) still inside the first
+timing update of `repair_design`. A run without the buffering was stuck in
+its first report in the same way after 20 minutes. Samples of both processes
+showed OpenSTA seeding the input delay arrivals (`Search::inputDelayTag`),
+which is why the kept outputs were left unconstrained. The engine run above
+probably stopped for the same reason.
+
+Run times and memory, from `/usr/bin/time -v` and the flow's own log:
+
+| Step | Wall time | Peak memory |
+|---|---|---|
+| Yosys with kept blocks (ABC 871 s of it) | 23 min 36 s | 6.8 GB |
+| `cut.tcl` | 2 min 24 s | 4.8 GB |
+| `sta.tcl`, kept outputs unconstrained | MAKE2_TIME | MAKE2_MEM |
+| `sta.tcl`, usual constraints | stopped at 90 min | 2.6 GB |
+
+The OpenROAD steps run one thread each (`NUM_CORES=1`), because the flow
+otherwise starts as many threads as the machine has cores.
+
+The flattened design stalled in resource sharing before (see below). The
+flow has no variable of its own for that pass, but its synthesis script
+(`scripts/synth.tcl` of the flow) hands `SYNTH_ARGS` to the Yosys `synth`
+command (`synth -flatten -run :fine`), which skips the `share` pass when
+given `-noshare`. `config.mk` sets `SYNTH_ARGS` to `-noabc` and adds
+`-noshare` when the run is made with `SHARE=0`. Without sharing, two
+arithmetic operators that are never used in the same cycle are not merged,
+so the netlist can only grow.
+
+FLAT_RESULT
+
 ### Not synthesized
 
 msv_dc_engine has not been synthesized flattened at any build. The default
@@ -404,17 +482,7 @@ UNIT=msv_dc_engine BUILD=k8 SYN_STAGE=synth ABC_AREA=1`) after 16 minutes at
 operators were shared. It was not tried again, because the kept-block run
 above measures the same logic.
 
-The flattened design has not been synthesized at any build. `make synth-top`
-(K_MAX 8, flattened, area script) was stopped at its 70-minute limit with
-Yosys still in the SAT-based resource sharing pass (`share`), which it had
-entered after about 10 minutes, at a peak of 3.3 GB for the whole job. It
-stopped where the K_MAX 8 engine alone had stopped before, so the resource
-sharing pass of the D&C stage is the likely cause, but that was not
-isolated. `SYN_KEEP_msv_top` in `rules.mk` lists the lanes, stores, scalar
-chain, lane operator sets and FP operators for a run that keeps them (`make
-synth UNIT=msv_top BUILD=k8 KEEP=1 ABC_AREA=1`), which would not be
-flattened. That run has not been made, and its kept blocks have not been
-synthesized at K_MAX 8.
+FLAT_NOT
 
 The flattened run of msv_gram (about 1.2 million cells) ended after 98
 minutes when ABC was killed (status 9) at a peak of 13.3 GB, which is why it
