@@ -413,7 +413,8 @@ The kept instances are 8 × msv_hh_lane, msv_hh_store, msv_hh_scalar,
 of eight lanes), and 42 × msv_fp_add, 27 × msv_fp_mul, 8 × msv_fp_cmac,
 msv_fp_recip, msv_fp_sqrt, 18 × msv_fp_i2f and 8 × msv_fp_f2i16 outside
 them. Figures for commit 9b2ec27. Slack in ps, area in µm² including the
-macros of the rest.
+macros of the rest. The rest cells do not count the 189 kept instances,
+which the results line of `slack.py` includes (516,271).
 
 | Unit | Rest cells | Rest area | Macros in the rest | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
@@ -455,7 +456,7 @@ Run times and memory, from `/usr/bin/time -v` and the flow's own log:
 |---|---|---|
 | Yosys with kept blocks (ABC 871 s of it) | 23 min 36 s | 6.8 GB |
 | `cut.tcl` | 2 min 24 s | 4.8 GB |
-| `sta.tcl`, kept outputs unconstrained | MAKE2_TIME | MAKE2_MEM |
+| `sta.tcl`, kept outputs unconstrained | 9 min 37 s | 3.6 GB |
 | `sta.tcl`, usual constraints | stopped at 90 min | 2.6 GB |
 
 The OpenROAD steps run one thread each (`NUM_CORES=1`), because the flow
@@ -470,7 +471,15 @@ given `-noshare`. `config.mk` sets `SYNTH_ARGS` to `-noabc` and adds
 arithmetic operators that are never used in the same cycle are not merged,
 so the netlist can only grow.
 
-FLAT_RESULT
+`make synth-top SHARE=0 SYN_LOCK_SYNTH="flock /tmp/msv-big.lock"` (K_MAX 8,
+flattened, area script) went past the point where the run with sharing had
+stalled, through the rest of the coarse passes, the memory mapping and the
+technology mapping (`techmap`). It was stopped by hand after 41 minutes, with
+Yosys at a peak of 12.2 GB in the `opt` pass after the technology mapping and
+before ABC, so it did not reach its 90-minute limit and gave no netlist. The
+flattened msv_gram alone needed 13.3 GB in ABC (below), so the flattened
+design will need more memory than the 23 GB machine it was run on can spare
+for one job.
 
 ### Not synthesized
 
@@ -482,7 +491,13 @@ UNIT=msv_dc_engine BUILD=k8 SYN_STAGE=synth ABC_AREA=1`) after 16 minutes at
 operators were shared. It was not tried again, because the kept-block run
 above measures the same logic.
 
-FLAT_NOT
+The flattened design has not been synthesized at any build. `make
+synth-top` with resource sharing was stopped at a 70-minute limit with Yosys
+still in `share` (3.3 GB), and with `SHARE=0` by hand after 41 minutes at
+12.2 GB before ABC (section Whole design). The kept blocks of msv_top have
+not been synthesized at K_MAX 8, and no path in the whole design that starts
+at a kept block has been timed, because that timing step was stopped at its
+90-minute limit.
 
 The flattened run of msv_gram (about 1.2 million cells) ended after 98
 minutes when ABC was killed (status 9) at a peak of 13.3 GB, which is why it
