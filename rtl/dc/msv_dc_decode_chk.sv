@@ -1,8 +1,10 @@
-// D&C lane decode checker: the geometry registered a cycle early is that of the current state
+// D&C lane decode checker: what is registered a cycle early is formed from the current state
 module msv_dc_decode_chk
   import msv_pkg::*;
   import msv_dc_pkg::*;
-(
+#(
+    parameter bit CHECK_PAIR = 1'b0
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic     [KIDX_W-1:0] lane,
@@ -11,7 +13,9 @@ module msv_dc_decode_chk
     input logic     [   K_W-1:0] base,
     input logic     [ POS_W-1:0] offset,
     input logic     [   K_W-1:0] size,
-    input logic                  active
+    input logic                  active,
+    input logic     [ K_MAX-1:0] pair_left,
+    input logic     [ K_MAX-1:0] pair_right
 );
 
   logic [K_W-1:0] expected_base;
@@ -20,9 +24,12 @@ module msv_dc_decode_chk
   logic [K_W-1:0] expected_half;
   logic expected_merged;
   logic expected_active;
+  logic [K_MAX-1:0] expected_left;
+  logic [K_MAX-1:0] expected_right;
+  logic loaded_q;
 
   logic unused_fields;
-  assign unused_fields = ^{ctrl.phase, ctrl.step, ctrl.sub, ctrl.tree, ctrl.last, expected_half,
+  assign unused_fields = ^{ctrl.phase, ctrl.step, ctrl.sub, ctrl.last, expected_half,
                            expected_merged};
 
   msv_dc_geom u_geom (
@@ -37,8 +44,15 @@ module msv_dc_decode_chk
       .active(expected_active)
   );
 
+  // The decode registers load on the first clock after reset, and base resets to 0
+  // rather than to the lane index, so the checks start a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loaded_q <= 1'b0;
+    else loaded_q <= 1'b1;
+  end
+
   a_geometry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) loaded_q |->
       (block == (STEP_W'(1) << ctrl.level)) && (base == expected_base) &&
       (offset == expected_offset) && (size == expected_size) && (active == expected_active))
   else
@@ -54,28 +68,73 @@ module msv_dc_decode_chk
         expected_size
     );
 
+  // Lanes of the two halves of the tree group at the current tree step, by position
+  always_comb begin
+    logic [K_W-1:0] group;
+    logic [K_W-1:0] group_base;
+    group          = K_W'(2) << ctrl.tree;
+    group_base     = K_W'(expected_offset) & ~(group - K_W'(1));
+    expected_left  = '0;
+    expected_right = '0;
+    for (int position = 0; position < K_MAX; position++) begin
+      if (K_W'(position) < expected_size) begin
+        if ((K_W'(position) >= group_base) && (K_W'(position) < group_base + (group >> 1))) begin
+          expected_left[KIDX_W'(expected_base+K_W'(position))] = 1'b1;
+        end
+        if ((K_W'(position) >= group_base + (group >> 1)) &&
+            (K_W'(position) < group_base + group)) begin
+          expected_right[KIDX_W'(expected_base+K_W'(position))] = 1'b1;
+        end
+      end
+    end
+  end
+
+  if (CHECK_PAIR) begin : g_pair
+    a_pair_window :
+    assert property (@(posedge clk) disable iff (!rst_n) loaded_q |->
+        (pair_left == expected_left) && (pair_right == expected_right))
+    else
+      $error(
+          "%m: pair window at tree step %0d is %b %b, expected %b %b",
+          ctrl.tree,
+          pair_left,
+          pair_right,
+          expected_left,
+          expected_right
+      );
+  end else begin : g_no_pair
+    logic unused_pair;
+    assign unused_pair = ^{pair_left, pair_right, expected_left, expected_right};
+  end
+
 endmodule
 
 bind msv_dcsec_lane msv_dc_decode_chk u_dc_decode_chk (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .lane  (lane),
-    .ctrl  (ctrl),
-    .block (block),
-    .base  (base),
-    .offset(offset),
-    .size  (size),
-    .active(active)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lane      (lane),
+    .ctrl      (ctrl),
+    .block     (block),
+    .base      (base),
+    .offset    (offset),
+    .size      (size),
+    .active    (active),
+    .pair_left ('0),
+    .pair_right('0)
 );
 
-bind msv_dcvec_lane msv_dc_decode_chk u_dc_decode_chk (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .lane  (lane),
-    .ctrl  (ctrl),
-    .block (block),
-    .base  (base),
-    .offset(offset),
-    .size  (size),
-    .active(active)
+bind msv_dcvec_lane msv_dc_decode_chk #(
+    .CHECK_PAIR(1'b1)
+) u_dc_decode_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lane      (lane),
+    .ctrl      (ctrl),
+    .block     (block),
+    .base      (base),
+    .offset    (offset),
+    .size      (size),
+    .active    (active),
+    .pair_left (decode_q.pair_left),
+    .pair_right(decode_q.pair_right)
 );

@@ -26,7 +26,8 @@ module msv_dc_geom_ahead
   logic next_active;
 
   logic [STEP_W-1:0] block_q;
-  logic [K_W-1:0] mask_q;
+  logic [K_W-1:0] base_q;
+  logic [POS_W-1:0] offset_q;
   logic [K_W-1:0] size_q;
   logic [K_W-1:0] half_q;
   logic merged_q;
@@ -46,18 +47,22 @@ module msv_dc_geom_ahead
 
   assign next_block = STEP_W'(1) << level;
 
-  // The reset values are the geometry of level 0 and k 0, which the sequencer holds in reset
+  // The reset values are the geometry of level 0 and k 0, which the sequencer holds in
+  // reset, except base, which would be the lane index there and resets to 0. The first
+  // clock after reset loads it, and nothing reads it while the sequencer is idle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       block_q  <= STEP_W'(1);
-      mask_q   <= '0;
+      base_q   <= '0;
+      offset_q <= '0;
       size_q   <= '0;
       half_q   <= '0;
       merged_q <= 1'b0;
       active_q <= 1'b0;
     end else begin
       block_q  <= next_block;
-      mask_q   <= K_W'(next_block) - K_W'(1);
+      base_q   <= next_base;
+      offset_q <= next_offset;
       size_q   <= next_size;
       half_q   <= next_half;
       merged_q <= next_merged;
@@ -65,10 +70,9 @@ module msv_dc_geom_ahead
     end
   end
 
-  // Base and offset follow from the lane and the block mask
   assign block  = block_q;
-  assign base   = K_W'(lane) & ~mask_q;
-  assign offset = POS_W'(K_W'(lane) & mask_q);
+  assign base   = base_q;
+  assign offset = offset_q;
   assign size   = size_q;
   assign half   = half_q;
   assign merged = merged_q;

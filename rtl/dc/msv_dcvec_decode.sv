@@ -26,6 +26,9 @@ module msv_dcvec_decode
   logic [POS_W-1:0] next_offset;
   logic [K_W-1:0] next_size;
 
+  logic [K_MAX-1:0] next_pair_left;
+  logic [K_MAX-1:0] next_pair_right;
+
   dc_vec_decode_t next_decode;
   dc_vec_decode_t decode_q;
 
@@ -47,9 +50,6 @@ module msv_dcvec_decode
       .merged     (merged),
       .active     (active)
   );
-
-  logic unused_geom;
-  assign unused_geom = ^{next_base[K_W-1:KIDX_W], next_size};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,6 +128,28 @@ module msv_dcvec_decode
     next_decode.quot_index = next_index(KIDX_W'(step - STEP_W'(4)));
     next_decode.square_index = next_index(KIDX_W'(step - STEP_W'(12)));
     next_decode.norm_index = next_index(KIDX_W'(step - STEP_W'(14)));
+
+    next_decode.pair_left = next_pair_left;
+    next_decode.pair_right = next_pair_right;
+  end
+
+  // Lanes of the two halves of this position's tree group, in bus order, which the
+  // close-pole pair select masks with the live flags
+  always_comb begin
+    logic [K_W-1:0] group;
+    logic [K_W-1:0] group_base;
+    logic [K_W-1:0] half_start;
+    logic [K_W-1:0] position;
+    group = K_W'(2) << ahead.tree;
+    group_base = K_W'(next_offset) & ~(group - K_W'(1));
+    half_start = group_base + (group >> 1);
+    for (int source = 0; source < K_MAX; source++) begin
+      position = K_W'(source) - next_base;
+      next_pair_left[source] = (K_W'(source) >= next_base) && (position >= group_base) &&
+          (position < half_start) && (position < next_size);
+      next_pair_right[source] = (K_W'(source) >= next_base) && (position >= half_start) &&
+          (position < group_base + group) && (position < next_size);
+    end
   end
 
 endmodule

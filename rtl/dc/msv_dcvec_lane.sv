@@ -208,6 +208,8 @@ module msv_dcvec_lane
       .size        (size),
       .half        (half),
       .active      (active),
+      .pair_left   (decode_q.pair_left),
+      .pair_right  (decode_q.pair_right),
       .live_q      (live_q),
       .lam_q       (lam_q),
       .live        (live),

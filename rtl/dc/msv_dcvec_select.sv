@@ -11,6 +11,8 @@ module msv_dcvec_select
     input  logic      [   K_W-1:0] size,
     input  logic      [   K_W-1:0] half,
     input  logic                   active,
+    input  logic      [ K_MAX-1:0] pair_left,
+    input  logic      [ K_MAX-1:0] pair_right,
     input  logic                   live_q,
     input  msv_fp32_t              lam_q,
     input  logic                   live        [K_MAX],
@@ -51,61 +53,20 @@ module msv_dcvec_select
   logic unused_inputs;
   assign unused_inputs = ^{ctrl.last, base};
 
-  // Tree pair of this position at the current tree step
+  // Close-pole pair of this position. The decode registers which lanes hold the two
+  // halves of its tree group, so only the live flags are of this cycle. We pick the
+  // operands one-hot over the lanes rather than through the encoded positions,
+  // because live changes in the cycle before and the encoder and the wide index mux
+  // behind it did not fit in the cycle with the operator's first stage. Without a
+  // pair member the select falls back to position 0, as the encoded position does.
   always_comb begin
-    logic [K_W-1:0] group;
-    logic [K_W-1:0] group_base;
-    logic [K_W-1:0] half_start;
-    logic has_i;
-    logic has_j;
-    group      = K_W'(2) << ctrl.tree;
-    group_base = K_W'(offset) & ~(group - K_W'(1));
-    half_start = group_base + (group >> 1);
-    has_i      = 1'b0;
-    has_j      = 1'b0;
-    pair_i     = '0;
-    pair_j     = '0;
-    for (int position = 0; position < K_MAX; position++) begin
-      if ((K_W'(position) >= group_base) && (K_W'(position) < half_start) &&
-          (K_W'(position) < size) && live[KIDX_W'(base) | KIDX_W'(position)]) begin
-        has_i  = 1'b1;
-        pair_i = POS_W'(position);
-      end
-    end
-    for (int position = K_MAX - 1; position >= 0; position--) begin
-      if ((K_W'(position) >= half_start) && (K_W'(position) < group_base + group) &&
-          (K_W'(position) < size) && live[KIDX_W'(base) | KIDX_W'(position)]) begin
-        has_j  = 1'b1;
-        pair_j = POS_W'(position);
-      end
-    end
-    role_left  = live_q && has_i && has_j && (pair_i == offset);
-    role_right = live_q && has_i && has_j && (pair_j == offset);
-  end
-
-  // Operands of the tree pair. We select them one-hot over the lanes rather
-  // than through the encoded positions, because live changes in the cycle
-  // before and the encoder and the wide index mux behind it did not fit in the
-  // cycle with the operator's first stage. Without a pair member the select
-  // falls back to position 0, as the encoded select does.
-  always_comb begin
-    logic [  K_W-1:0] group;
-    logic [  K_W-1:0] group_base;
-    logic [  K_W-1:0] half_start;
-    logic [  K_W-1:0] position;
     logic [K_MAX-1:0] left;
     logic [K_MAX-1:0] right;
     logic [K_MAX-1:0] pick_i;
     logic [K_MAX-1:0] pick_j;
-    group      = K_W'(2) << ctrl.tree;
-    group_base = K_W'(offset) & ~(group - K_W'(1));
-    half_start = group_base + (group >> 1);
     for (int source = 0; source < K_MAX; source++) begin
-      position = K_W'(source) - base;
-      left[source] = (K_W'(source) >= base) && (position >= group_base) &&
-          (position < half_start) && (position < size) && live[source];
-      right[source] = (K_W'(source) >= base) && (position >= half_start) &&
-          (position < group_base + group) && (position < size) && live[source];
+      left[source]  = pair_left[source] && live[source];
+      right[source] = pair_right[source] && live[source];
     end
     for (int source = 0; source < K_MAX; source++) begin
       pick_i[source] = left[source] && !(|(left >> (source + 1)));
@@ -115,20 +76,26 @@ module msv_dcvec_select
         pick_j[source] = pick_j[source] || !(|right);
       end
     end
+    pair_i   = '0;
+    pair_j   = '0;
     pole_i   = FP32_ZERO;
     pole_j   = FP32_ZERO;
     weight_i = FP32_ZERO;
     weight_j = FP32_ZERO;
     for (int source = 0; source < K_MAX; source++) begin
       if (pick_i[source]) begin
+        pair_i   = pair_i | POS_W'(K_W'(source) - base);
         pole_i   = pole_i | pole[source];
         weight_i = weight_i | weight_z[source];
       end
       if (pick_j[source]) begin
+        pair_j   = pair_j | POS_W'(K_W'(source) - base);
         pole_j   = pole_j | pole[source];
         weight_j = weight_j | weight_z[source];
       end
     end
+    role_left  = live_q && (|left) && (|right) && (pair_i == offset);
+    role_right = live_q && (|left) && (|right) && (pair_j == offset);
   end
 
   // Rotation of the current undo group
