@@ -40,7 +40,7 @@ SYN_PATHS_msv_dcvec_lane = from:pole* from:weight_z* from:root_tau* from:root_or
                            from:q_rd_data*
 SYN_PATHS_msv_dc_lane_ops = from:sec_req* from:vec_req*
 SYN_PATHS_msv_dc_slice = from:ctrl* from:ahead* from:pole* from:weight* from:live* \
-                         from:q_rd_data*
+                         from:q_rd_data* from:lane*
 SYN_PATHS_msv_dcsec_slice = from:ctrl* from:ahead* from:pole* from:weight* from:live*
 SYN_PATHS ?= $(SYN_PATHS_$(UNIT))
 
