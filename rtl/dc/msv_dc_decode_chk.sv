@@ -3,7 +3,7 @@ module msv_dc_decode_chk
   import msv_pkg::*;
   import msv_dc_pkg::*;
 #(
-    parameter bit CHECK_PAIR = 1'b0
+    parameter bit CHECK_VEC = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -15,7 +15,9 @@ module msv_dc_decode_chk
     input logic     [   K_W-1:0] size,
     input logic                  active,
     input logic     [ K_MAX-1:0] pair_left,
-    input logic     [ K_MAX-1:0] pair_right
+    input logic     [ K_MAX-1:0] pair_right,
+    input logic                  mm_own_col,
+    input logic                  out_lane
 );
 
   logic [K_W-1:0] expected_base;
@@ -26,11 +28,12 @@ module msv_dc_decode_chk
   logic expected_active;
   logic [K_MAX-1:0] expected_left;
   logic [K_MAX-1:0] expected_right;
+  logic [POS_W-1:0] expected_column;
+  logic [POS_W-1:0] expected_child;
   logic loaded_q;
 
   logic unused_fields;
-  assign unused_fields = ^{ctrl.phase, ctrl.step, ctrl.sub, ctrl.last, expected_half,
-                           expected_merged};
+  assign unused_fields = ^{ctrl.phase, ctrl.sub, ctrl.last, expected_merged};
 
   msv_dc_geom u_geom (
       .lane  (lane),
@@ -89,7 +92,12 @@ module msv_dc_decode_chk
     end
   end
 
-  if (CHECK_PAIR) begin : g_pair
+  // Merge multiply column against the position in the lane's own child
+  assign expected_column = POS_W'(ctrl.step & (((STEP_W'(1) << ctrl.level) >> 1) - STEP_W'(1)));
+  assign expected_child = (K_W'(expected_offset) < expected_half) ? expected_offset :
+      POS_W'(K_W'(expected_offset) - expected_half);
+
+  if (CHECK_VEC) begin : g_vec
     a_pair_window :
     assert property (@(posedge clk) disable iff (!rst_n) loaded_q |->
         (pair_left == expected_left) && (pair_right == expected_right))
@@ -102,9 +110,26 @@ module msv_dc_decode_chk
           expected_left,
           expected_right
       );
-  end else begin : g_no_pair
-    logic unused_pair;
-    assign unused_pair = ^{pair_left, pair_right, expected_left, expected_right};
+
+    a_q_read_decode :
+    assert property (@(posedge clk) disable iff (!rst_n) loaded_q |->
+        (mm_own_col == (expected_active && (expected_column == expected_child))) &&
+        (out_lane == (K_W'(lane) < ctrl.k)))
+    else
+      $error(
+          "%m: Q read decode at step %0d level %0d k %0d is %b %b",
+          ctrl.step,
+          ctrl.level,
+          ctrl.k,
+          mm_own_col,
+          out_lane
+      );
+  end else begin : g_sec
+    logic unused_vec;
+    assign unused_vec = ^{
+      pair_left, pair_right, mm_own_col, out_lane, expected_left, expected_right, expected_column,
+      expected_child
+    };
   end
 
 endmodule
@@ -120,11 +145,13 @@ bind msv_dcsec_lane msv_dc_decode_chk u_dc_decode_chk (
     .size      (size),
     .active    (active),
     .pair_left ('0),
-    .pair_right('0)
+    .pair_right('0),
+    .mm_own_col(1'b0),
+    .out_lane  (1'b0)
 );
 
 bind msv_dcvec_lane msv_dc_decode_chk #(
-    .CHECK_PAIR(1'b1)
+    .CHECK_VEC(1'b1)
 ) u_dc_decode_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -136,5 +163,7 @@ bind msv_dcvec_lane msv_dc_decode_chk #(
     .size      (size),
     .active    (active),
     .pair_left (decode_q.pair_left),
-    .pair_right(decode_q.pair_right)
+    .pair_right(decode_q.pair_right),
+    .mm_own_col(decode_q.mm_own_col),
+    .out_lane  (decode_q.out_lane)
 );

@@ -12,6 +12,7 @@ module msv_dc_geom_ahead
     output logic [    K_W-1:0] next_base,
     output logic [  POS_W-1:0] next_offset,
     output logic [    K_W-1:0] next_size,
+    output logic               next_active,
     output logic [ STEP_W-1:0] block,
     output logic [    K_W-1:0] base,
     output logic [  POS_W-1:0] offset,
@@ -23,7 +24,6 @@ module msv_dc_geom_ahead
 
   logic [K_W-1:0] next_half;
   logic next_merged;
-  logic next_active;
 
   logic [STEP_W-1:0] block_q;
   logic [K_W-1:0] base_q;

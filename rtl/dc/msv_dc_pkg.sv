@@ -134,6 +134,8 @@ package msv_dc_pkg;
     logic [KIDX_W-1:0] norm_index;
     logic [K_MAX-1:0]  pair_left;
     logic [K_MAX-1:0]  pair_right;
+    logic              mm_own_col;
+    logic              out_lane;
   } dc_vec_decode_t;
 
   // One operation request to a lane operator

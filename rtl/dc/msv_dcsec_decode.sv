@@ -25,6 +25,7 @@ module msv_dcsec_decode
   logic [K_W-1:0] next_base;
   logic [POS_W-1:0] next_offset;
   logic [K_W-1:0] next_size;
+  logic next_active;
   logic [K_W-1:0] half;
   logic merged;
 
@@ -41,6 +42,7 @@ module msv_dcsec_decode
       .next_base  (next_base),
       .next_offset(next_offset),
       .next_size  (next_size),
+      .next_active(next_active),
       .block      (block),
       .base       (base),
       .offset     (offset),
@@ -51,7 +53,9 @@ module msv_dcsec_decode
   );
 
   logic unused_geom;
-  assign unused_geom = ^{next_base[K_W-1:KIDX_W], next_offset, half, merged, ahead.sub, ahead.tree};
+  assign unused_geom = ^{
+    next_base[K_W-1:KIDX_W], next_offset, next_active, half, merged, ahead.sub, ahead.tree
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

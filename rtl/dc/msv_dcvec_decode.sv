@@ -25,6 +25,7 @@ module msv_dcvec_decode
   logic [K_W-1:0] next_base;
   logic [POS_W-1:0] next_offset;
   logic [K_W-1:0] next_size;
+  logic next_active;
 
   logic [K_MAX-1:0] next_pair_left;
   logic [K_MAX-1:0] next_pair_right;
@@ -42,6 +43,7 @@ module msv_dcvec_decode
       .next_base  (next_base),
       .next_offset(next_offset),
       .next_size  (next_size),
+      .next_active(next_active),
       .block      (block),
       .base       (base),
       .offset     (offset),
@@ -128,6 +130,13 @@ module msv_dcvec_decode
     next_decode.quot_index = next_index(KIDX_W'(step - STEP_W'(4)));
     next_decode.square_index = next_index(KIDX_W'(step - STEP_W'(12)));
     next_decode.norm_index = next_index(KIDX_W'(step - STEP_W'(14)));
+
+    // Q reads whose word is taken, in the merge multiply the column of this lane's
+    // child position and in the result write a lane of the job
+    next_decode.mm_own_col = next_active &&
+        (POS_W'(step & ((block_next >> 1) - STEP_W'(1))) ==
+         POS_W'(STEP_W'(next_offset) & ((block_next >> 1) - STEP_W'(1))));
+    next_decode.out_lane = K_W'(lane) < ahead.k;
 
     next_decode.pair_left = next_pair_left;
     next_decode.pair_right = next_pair_right;

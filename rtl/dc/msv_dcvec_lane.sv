@@ -400,6 +400,8 @@ module msv_dcvec_lane
       .live         (live),
       .rank         (rank),
       .mm_issue     (mm_issue),
+      .mm_own_col   (decode_q.mm_own_col),
+      .out_lane     (decode_q.out_lane),
       .mm_row       (mm_row),
       .mm_col       (mm_col),
       .mm_left_done (mm_row_done_q[1]),

@@ -1,32 +1,39 @@
-// Merge lane checker: single sources and single writes of the overlapped passes
+// Merge lane checker: single sources and single writes of the overlapped passes, used Q reads
 module msv_dcvec_lane_chk
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input dc_ctrl_t             ctrl,
-    input logic     [  K_W-1:0] base,
-    input logic     [POS_W-1:0] offset,
-    input logic     [  K_W-1:0] size,
-    input logic                 active,
-    input logic     [POS_W-1:0] rank        [K_MAX],
-    input dc_rot_t              rotation    [K_MAX],
-    input logic                 undo_slot,
-    input logic                 undo_hit,
-    input logic     [POS_W-1:0] undo_pos,
-    input logic                 perm_hit,
-    input logic                 q_row_done,
-    input logic                 q_right_done,
-    input logic                 u_write_i,
-    input logic                 u_write_j
+    input logic                  clk,
+    input logic                  rst_n,
+    input dc_ctrl_t              ctrl,
+    input logic     [KIDX_W-1:0] lane,
+    input logic     [   K_W-1:0] base,
+    input logic     [ POS_W-1:0] offset,
+    input logic     [   K_W-1:0] size,
+    input logic     [   K_W-1:0] half,
+    input logic                  active,
+    input logic     [ POS_W-1:0] rank        [K_MAX],
+    input dc_rot_t               rotation    [K_MAX],
+    input logic                  undo_slot,
+    input logic                  undo_hit,
+    input logic     [ POS_W-1:0] undo_pos,
+    input logic                  perm_hit,
+    input logic                  q_row_done,
+    input logic                  q_right_done,
+    input logic                  u_write_i,
+    input logic                  u_write_j,
+    input logic                  q_read,
+    input logic                  mm_valid,
+    input logic     [ POS_W-1:0] mm_col,
+    input logic                  mm_right_col
 );
 
   logic [K_MAX-1:0] rank_match;
   logic [K_MAX-1:0] undo_match;
+  logic mm_takes_own;
   logic unused_fields;
 
-  assign unused_fields = ^{ctrl.k, ctrl.last, base};
+  assign unused_fields = ^{ctrl.last, base, half};
 
   // Lanes of the block that hold this position's rank
   always_comb begin
@@ -81,15 +88,37 @@ module msv_dcvec_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(u_write_i && u_write_j))
   else $error("%m: two undo rows written in one cycle");
 
+  // Every lane of the block issues the same column, so this lane's word read in the merge
+  // multiply is taken in the next cycle exactly if this lane's own issue selects it
+  assign mm_takes_own = mm_valid &&
+      ((KIDX_W'(base) + KIDX_W'(mm_col) == lane) ||
+       ((KIDX_W'(base) + KIDX_W'(half) + KIDX_W'(mm_col) == lane) && mm_right_col));
+
+  a_q_read_used_sort :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctrl.phase == PH_SORT) && q_read |-> active)
+  else $error("%m: Q read in the sort by a lane outside the job");
+
+  a_q_read_used_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_MMUL) && q_read |=> mm_takes_own)
+  else $error("%m: Q read in the merge multiply whose word is not taken");
+
+  a_q_read_used_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_OUT) && q_read |-> (K_W'(lane) < ctrl.k))
+  else $error("%m: Q read in the result write by lane %0d of a job of %0d", lane, ctrl.k);
+
 endmodule
 
 bind msv_dcvec_lane msv_dcvec_lane_chk u_dcvec_lane_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .ctrl        (ctrl),
+    .lane        (lane),
     .base        (base),
     .offset      (offset),
     .size        (size),
+    .half        (half),
     .active      (active),
     .rank        (rank),
     .rotation    (rotation),
@@ -100,5 +129,9 @@ bind msv_dcvec_lane msv_dcvec_lane_chk u_dcvec_lane_chk (
     .q_row_done  (mm_row_done_q[1]),
     .q_right_done(mm_right_done_q[2]),
     .u_write_i   (undo_valid_q[4]),
-    .u_write_j   (undo_valid_q[5])
+    .u_write_j   (undo_valid_q[5]),
+    .q_read      (u_ram.q_rd_en),
+    .mm_valid    (mm_valid_q[0]),
+    .mm_col      (mm_col_q[0]),
+    .mm_right_col(mm_right_col_q[0])
 );

@@ -17,6 +17,8 @@ module msv_dcvec_ram
     input  logic                   live         [K_MAX],
     input  logic      [ POS_W-1:0] rank         [K_MAX],
     input  logic                   mm_issue,
+    input  logic                   mm_own_col,
+    input  logic                   out_lane,
     input  logic      [ POS_W-1:0] mm_row,
     input  logic      [ POS_W-1:0] mm_col,
     input  logic                   mm_left_done,
@@ -87,8 +89,10 @@ module msv_dcvec_ram
         end
       end
       PH_MMUL: begin
+        // Every lane of the child issues each row, and only the lane at the row's
+        // column reads, because the words of the others would be dropped
         if (mm_issue && merged) begin
-          q_rd_en = 1'b1;
+          q_rd_en = mm_own_col;
           q_rd_addr = {
             q_bank_q, KIDX_W'(base) + ((K_W'(offset) < half) ? '0 : KIDX_W'(half)) + KIDX_W'(mm_row)
           };
@@ -106,7 +110,7 @@ module msv_dcvec_ram
       end
       PH_OUT: begin
         if ((ctrl.step >= STEP_W'(ctrl.k)) && (ctrl.step < (STEP_W'(ctrl.k) << 1))) begin
-          q_rd_en   = 1'b1;
+          q_rd_en   = out_lane;
           q_rd_addr = {q_bank_q, KIDX_W'(ctrl.step - STEP_W'(ctrl.k))};
         end
       end
