@@ -282,9 +282,9 @@ lane operator sets kept (`make synth UNIT=msv_dc_engine KEEP=1 ABC_AREA=1`),
 and each of the three lane blocks on its own with `make synth UNIT=<lane>
 SYN_STAGE=synth ABC_AREA=1` (rows in the table of units above). The lanes
 hold no FP operator of their own. Each forms the operator requests of its
-unit combinationally from the engine's control word and the cross-lane
-buses, and msv_dc_lane_ops selects between the two units' requests into its
-six adders, three multipliers, divider and square root. The msv_dc_engine
+unit from its registered decode and the cross-lane buses, and
+msv_dc_lane_ops selects between the two units' requests into its six
+adders, three multipliers, divider and square root. The msv_dc_engine
 row below is one engine, and msv_dc holds two. Figures for commit c07e00c.
 
 | Unit | Kept blocks | Rest cells | Rest area | Unit area | WC setup | WC hold | BC setup | BC hold |
@@ -303,96 +303,61 @@ than the size of the rest suggests. Only the area of the engine is known,
 and the rest's own paths (sequencer, output bank, row permutation) have no
 timing figure.
 
-The 32-way selects of the lanes (a neighbour's pole, weight, live flag,
-root or Q word, picked by the step count within the block) were measured as
-named paths in the lane runs, from the cross-lane input ports to the lane's
-request outputs. Slack in ps.
+The lanes decode their requests one cycle ahead, so the control word
+(`ctrl`) reaches no operator request within its cycle. msv_dc_seq gives the
+state of its next cycle on an `ahead` output. From it msv_dc_geom_ahead
+registers the lane geometry, the block base and the lane's offset in the
+block included, and `msv_dcsec_decode` and `msv_dcvec_decode` register every
+step compare of the request selects and the bus index of each streamed
+operand. The merge lane's decode also registers which lanes hold the two
+halves of its close-pole group at the coming tree step, so its pair select
+is the live flags masked by that register, a priority pick and a one-hot
+operand select. No cycle of the schedule moves, and `msv_dc_decode_chk`
+checks every registered field against the value formed from the current
+state.
 
-| Lane | Select inputs | WC setup | BC setup |
-|---|---|---|---|
-| msv_dcsec_lane | `pole` | 1890.1 | 2161.0 |
-| msv_dcsec_lane | `weight`, `weight_z` | 1805.6 | 2125.5 |
-| msv_dcsec_lane | `live` | 1379.2 | 1908.1 |
-| msv_dcvec_lane | `pole` | 2075.6 | 2244.8 |
-| msv_dcvec_lane | `weight_z` | 2049.8 | 2235.5 |
-| msv_dcvec_lane | `root_tau` | 2139.0 | 2277.8 |
-| msv_dcvec_lane | `root_org` | 2077.7 | 2249.9 |
-| msv_dcvec_lane | `zh` | 2124.8 | 2272.9 |
-| msv_dcvec_lane | `q_rd_data` | 2094.3 | 2253.8 |
+The requests are still not registered before the operator set, so the
+two-halves rule above does not settle them. `make synth-join
+UNIT=msv_dc_slice` joins the three lane netlists as one lane slice of the
+engine is wired (`msv_dc_slice.v`) and times them as one netlist. ABC
+stopped with a segmentation fault on msv_dcvec_lane with the area script, so
+that lane is synthesized with the speed script (`make synth UNIT=msv_dcvec_lane
+SYN_STAGE=synth`) and the other two with the area script. The lane index is
+a port of the lane runs and of the slice with the usual 300 ps input delay,
+although the engine ties it to a constant.
 
-These requests are not registered before the operator, so the two-halves
-rule above does not settle them. The lane's worst path to its requests has
-809 ps at the slow corner (from the control word) and the operator set's
-worst path from its request inputs has 958 ps, 1,767 ps together, well short
-of 2,400 ps. `make synth-join UNIT=msv_dc_slice` therefore joins the three
-lane netlists as one lane slice of the engine is wired (`msv_dc_slice.v`)
-and times them as one netlist of 143,497 cells and 15,392 µm². The lane
-index is a port of the lane runs and of the slice, with the usual 300 ps
-input delay, while the engine ties it to a constant that synthesis could fold
-into the lane logic, so these figures may be somewhat pessimistic.
+The slice has not been timed on these lanes, and only the merge lane has
+been synthesized again. On its own (commit 6dbacb8) it has 80,639 cells,
+8,284 µm² and 3 macros and meets with 1,414.1 ps at the slow corner and 1,935.2 ps at the fast one
+(hold +30.6 ps and +20.2 ps), against 1,176.6 ps and 1,825.3 ps at commit
+bcdf15e. Its
+worst path now runs from a live flag (`live[19]`) through the pair's window
+mask, the priority pick and the one-hot pole select to bit 5 of the b
+operand of its adder 0 request (`ops_req[269]`), which feeds the shared
+adder 2. Its paths from `ctrl` end at registers. The selects measured as
+named paths, in ps:
 
-| Slice paths | WC setup | BC setup |
+| Merge lane paths | WC setup | BC setup |
 |---|---|---|
-| worst path, from `ctrl` | -559.3 | 1127.2 |
-| from `pole` | 524.0 | 1656.4 |
-| from `weight`, `weight_z` | 484.8 | 1650.0 |
-| from `live` | -31.9 | 1393.3 |
-| from `q_rd_data` | 764.3 | 1774.7 |
+| from `pole` | 1892.9 | 2168.2 |
+| from `weight_z` | 1755.3 | 2110.4 |
+| from `root_tau` | 2037.4 | 2227.5 |
+| from `root_org` | 2035.4 | 2226.7 |
+| from `zh` | 2139.6 | 2276.0 |
+| from `q_rd_data` | 2064.3 | 2244.1 |
 
-The slice misses 3 ns at the slow corner by 559 ps. The worst path starts at
-bit 2 of the merge level in the control word (a register of msv_dc_seq,
-timed with the 300 ps input budget), decodes it into the block size and
-geometry of the solver lane, compares the step count against it, runs
-through the priority chain of the `add_op[0]` assignments and the pole
-select (1,580 ps in msv_dcsec_lane) and ends in the first stage of the
-solver's adder 0 (1,653 ps in msv_dc_lane_ops). The selects themselves meet
-with about 500 ps to spare, except the live flags. Their worst path runs
-through the merge lane's pair search (978 ps in msv_dcvec_lane, from `live`
-to its request outputs) into the first stage of adder 2, which the two units
-share, and misses by 32 ps. The slice hold figures are +49.3 ps (WC) and
-+16.3 ps (BC). These figures are for commit c07e00c.
-
-The lanes now decode their requests one cycle ahead. msv_dc_seq gives the
-state of its next cycle on an `ahead` output, and `msv_dcsec_decode` and
-`msv_dcvec_decode` register from it the lane geometry, every step compare of
-the request selects and the bus index of each streamed operand, so no cycle
-of the schedule moves. The merge lane picks its pair's poles and weights
-one-hot over the lanes. `make synth-join UNIT=msv_dcsec_slice` joins the new
-solver lane with the operator set and ties the merge lane's requests to
-zero (commit 925d138, 69,170 cells):
-
-| Solver-half slice paths | WC setup | BC setup |
-|---|---|---|
-| worst path, from the `lane` port | 46.4 | 1418.8 |
-| from `ctrl` | 1906.3 | 2325.5 |
-| from `ahead` | 1693.0 | 2210.9 |
-| from `pole` | 577.6 | 1679.2 |
-| from `weight`, `weight_z` | 452.5 | 1634.9 |
-| from `live` | 147.0 | 1466.0 |
-
-The worst path starts at the lane index, which the engine ties to a
-constant. ABC stopped with a segmentation fault on the new msv_dcvec_lane
-twice with the area script, so for the whole slice it was synthesized with
-the speed script (`make synth UNIT=msv_dcvec_lane SYN_STAGE=synth`: 79,626
-cells, 8,415 µm², 3 macros, +1176.6 ps WC, +1825.3 ps BC alone) and joined
-with the two area-script netlists of the same commit (bcdf15e, 148,797
-cells):
-
-| Slice paths | WC setup | BC setup |
-|---|---|---|
-| worst path, from the `lane` port | -194.3 | 1318.9 |
-| from `ctrl` | -163.1 | 1338.5 |
-| from `ahead` | 1693.0 | 2210.9 |
-| from `pole` | 523.6 | 1669.2 |
-| from `weight`, `weight_z` | 455.5 | 1636.2 |
-| from `live` | 61.8 | 1444.0 |
-| from `q_rd_data` | 745.9 | 1774.0 |
-
-The live flags now meet, but a path from the control word through the
-merge lane into the first stage of the shared adder 2 still misses by
-163 ps at the slow corner. The merge lane's request decode needs the same
-treatment as the solver's. The path from msv_dc_seq into the decode
-registers is timed only from the 300 ps budget on `ahead`.
+The last slice figures are for commit bcdf15e, on which only the solver
+lane decoded ahead. There the slice missed 3 ns at the slow corner by
+163.1 ps from `ctrl`, through the merge lane's pair select into the first
+stage of the shared adder 2, and by 194.3 ps from `lane`, through the base
+and offset that were then formed behind the geometry register (+1,318.9 ps
+at the fast corner). Neither path exists now, because the group window,
+the base and the offset come from registers. The path from the
+live flags met there with 61.8 ps, and the merge lane's part of it is
+the same, so it is expected to be the worst path of the slice. Commit
+c07e00c, with no decode registered, missed by 559 ps. The path from
+msv_dc_seq into the decode registers is timed only from the 300 ps budget on
+`ahead`.
 
 ### Not synthesized
 
