@@ -328,14 +328,13 @@ although the engine ties it to a constant.
 
 The slice has not been timed on these lanes, and only the merge lane has
 been synthesized again. On its own (commit 6dbacb8) it has 80,639 cells,
-8,284 µm² and 3 macros and meets with 1,414.1 ps at the slow corner and 1,935.2 ps at the fast one
-(hold +30.6 ps and +20.2 ps), against 1,176.6 ps and 1,825.3 ps at commit
-bcdf15e. Its
-worst path now runs from a live flag (`live[19]`) through the pair's window
-mask, the priority pick and the one-hot pole select to bit 5 of the b
-operand of its adder 0 request (`ops_req[269]`), which feeds the shared
-adder 2. Its paths from `ctrl` end at registers. The selects measured as
-named paths, in ps:
+8,284 µm² and 3 macros and meets with 1,414.1 ps at the slow corner and
+1,935.2 ps at the fast one (hold +30.6 ps and +20.2 ps), against 1,176.6 ps
+and 1,825.3 ps at commit bcdf15e. Its worst path now runs from a live flag
+(`live[19]`) through the pair's window mask, the priority pick and the
+one-hot pole select to bit 5 of the b operand of its adder 0 request
+(`ops_req[269]`), which feeds the shared adder 2. Its paths from `ctrl` end
+at registers. The selects measured as named paths, in ps:
 
 | Merge lane paths | WC setup | BC setup |
 |---|---|---|
