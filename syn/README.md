@@ -333,8 +333,9 @@ been synthesized again. On its own (commit 6dbacb8) it has 80,639 cells,
 and 1,825.3 ps at commit bcdf15e. Its worst path now runs from a live flag
 (`live[19]`) through the pair's window mask, the priority pick and the
 one-hot pole select to bit 5 of the b operand of its adder 0 request
-(`ops_req[269]`), which feeds the shared adder 2. Its paths from `ctrl` end
-at registers. The selects measured as named paths, in ps:
+(`ops_req[269]`), which feeds the shared adder 2. No request depends on
+`ctrl` within the cycle any more. The selects measured as named paths, in
+ps:
 
 | Merge lane paths | WC setup | BC setup |
 |---|---|---|
