@@ -131,8 +131,8 @@ module msv_dcvec_decode
     next_decode.square_index = next_index(KIDX_W'(step - STEP_W'(12)));
     next_decode.norm_index = next_index(KIDX_W'(step - STEP_W'(14)));
 
-    // Q reads whose word is taken, in the merge multiply the column of this lane's
-    // child position and in the result write a lane of the job
+    // Q reads whose word is taken: in the merge multiply the steps whose column is
+    // this lane's position in its child, in the result write the lanes of the job
     next_decode.mm_own_col = next_active &&
         (POS_W'(step & ((block_next >> 1) - STEP_W'(1))) ==
          POS_W'(STEP_W'(next_offset) & ((block_next >> 1) - STEP_W'(1))));

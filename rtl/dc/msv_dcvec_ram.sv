@@ -89,8 +89,8 @@ module msv_dcvec_ram
         end
       end
       PH_MMUL: begin
-        // Every lane of the child issues each row, and only the lane at the row's
-        // column reads, because the words of the others would be dropped
+        // Every lane of the block issues each column step, and only the lane at that
+        // column of its child reads, because the words of the others would be dropped
         if (mm_issue && merged) begin
           q_rd_en = mm_own_col;
           q_rd_addr = {
