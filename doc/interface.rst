@@ -608,12 +608,19 @@ Admission
     takes a sequence number, so a rejected head changes neither the bank
     nor the engine of the next job.
 
-  The check begins in the cycle after the selection, and the job reads
-  PREFETCH_ALLOW and WRITE_ALLOW in that cycle. A register write whose
-  access phase is in the selection cycle or earlier is therefore used by
-  the job, and a later one is not. For a head selected when the timebase
-  equals R − ADMIT_WINDOW + 1, the last write it uses is the one in that
-  cycle.
+  The check begins in the cycle after the selection, and the candidate
+  reads PREFETCH_ALLOW and WRITE_ALLOW in that cycle. A register write
+  whose access phase is in the selection cycle or earlier is therefore
+  used by the candidate, and a later one is not. For a head selected when
+  the timebase equals R − ADMIT_WINDOW + 1, the last write it uses is the
+  one in that cycle. Each higher-priority head of the comparison is
+  computed after the candidate, one head at a time in ring order, and
+  reads both registers in the cycle in which its own computation starts.
+  Both sides of its comparison use those values, but they can differ from
+  the candidate's when a register is written during the check, so
+  firmware should change the two registers only while no head is
+  eligible. A check that is cancelled and started again reads the
+  registers again.
 
   Every bound is inclusive. A stage, engine or export bank reserved up to
   cycle F can start its next job in cycle F, and a granule freed in cycle
@@ -624,12 +631,12 @@ Admission
   producer's start to the producer's finish plus the drain bound
   ``D = 112 × N + WRITE_ALLOW``, where N is the number of write bursts
   that the write port forms for the export (section Exports). The 112
-  cycles a burst cover both waits of the write port. A burst ends within
-  one turn of 100 cycles once its bank has a write tracker entry free,
-  and a bank that holds all five of its entries waits at most 450 cycles
-  for one while write responses come within 448 cycles, so five
-  consecutive bursts of an export take at most 550 of the 560 cycles
-  booked for them. SIGMA and V
+  cycles a burst cover both waits of the write port. A burst ends at most
+  98 cycles after the burst before it, or 102 cycles after its bank joins
+  the round, and a bank that holds all five of its write tracker entries
+  waits at most 450 cycles for one while write responses come within 448
+  cycles, so five consecutive bursts of an export take at most 552 of the
+  560 cycles booked for them. SIGMA and V
   share one bank, so its N counts the bursts of both that the job
   requests (T = 13 and K = 16 with a 4 KB-aligned ``sv_addr`` give one Σ
   burst and 13 V bursts, N = 14 and D = 1,568 + WRITE_ALLOW).
@@ -662,27 +669,51 @@ matrix after stage 1, Σ and V after stage 4, U after stage 5. The write
 port has one requester per export bank (SIGMA and V together are one) and
 one for the records, and serves the ready ones round-robin, one burst of
 at most 16 beats at a time, so a small export never waits for the whole of
-a large one. The order of the requesters in the round is free. The data
-of a burst follows its address one beat a cycle while ``axi_wready`` is
-high. The next burst is granted while the one ahead of it sends its last
-beat, so W has no idle cycle between bursts and a burst never waits for
-two bursts of one other requester.
+a large one. The data of a burst follows its address one beat a cycle
+while ``axi_wready`` is high. The next burst is granted in the cycle in
+which the last beat of the burst ahead of it is read from the export
+buffer, so W has no idle cycle between bursts. Once a requester has joined
+the round, no other requester gets a second burst before it gets one.
 
 A requester joins the round in the cycle in which it has a burst to send
 and a free entry of its write tracker share. The export is requested
 from the write port two cycles after the producer's finish, and it joins
-the round in the next cycle. When producers of several export kinds
-finish in one cycle, their requests follow two cycles apart (GRAM, then
-SIGMA and V, then U), so an export joins the round at most seven cycles
-after its producer's finish. With ``axi_awready`` and
-``axi_wready`` high, a requester's burst sends its last beat at most 100
-cycles after the requester joins the round. That is its grant, two
-cycles through the data path (the buffer read and the output queue), five
-16-beat bursts of the other export banks, a two-beat record and its own
-16 beats. These 100 cycles are one turn.
+the round in the next cycle. Requests go out one a cycle, the pending one
+of the lowest kind first (GRAM, then SIGMA and V, then U), except that a
+request is not repeated in the cycle in which it is presented. Producers
+of several kinds that finish in one cycle are therefore requested two
+cycles apart. For finishes one cycle apart, the later one is requested
+two cycles after its own finish when it is of a lower kind (U at t, GRAM
+at t + 1, requests in t + 2 and t + 3), and one cycle later otherwise
+(GRAM at t, U at t + 1, requests in t + 2 and t + 4). An export joins the
+round at most seven cycles after its producer's finish.
 
-At most 32 write bursts are outstanding, in fixed shares of the write
-tracker: each export bank may hold five and the records two. A burst
+With ``axi_awready`` and ``axi_wready`` high, a requester's burst sends
+its last beat at most 98 cycles after the last beat of its previous
+burst while the requester stays in the round. These are five 16-beat
+bursts of the other export banks, a two-beat record and its own 16 beats,
+with no idle cycle on W. From a join the turn is at most 102 cycles. An
+idle port needs 100 of them (the grant, two cycles through the data path
+for the buffer read and the output queue, and 98 beats). A busy port can
+still hold 21 beats granted before the join (the last beat of one burst,
+four beats in the output queue and a whole burst granted behind them),
+and that whole burst is one of the five, so the last beat is beat 103 on
+W counted from the join.
+
+The order of the requesters in the round follows the write port's eight
+export places, which exports take as they are requested, so it is not
+visible at the port and the bank of a burst is known only from its
+address. Every bound in this section holds for any order. A testbench can
+rely on these: the bursts of one export are issued in segment order, the
+addresses leave in grant order, write data and write responses follow the
+order of the addresses, and between two bursts of a requester that stays in the round every
+other requester has at most one burst. Exports of concurrent jobs whose
+areas overlap therefore cannot be told apart at the port, and the end of
+each is then known only within the bounds above.
+
+A burst is outstanding from its grant to the handshake of its write
+response. At most 32 write bursts are outstanding, in fixed shares of the
+write tracker: each export bank may hold five and the records two. A burst
 holds an entry of its requester's share from the cycle after its grant,
 which comes before its address handshake, through the cycle after the
 handshake of its response. A requester whose whole share is in use
@@ -707,37 +738,47 @@ bursts outstanding at its request and, from the request until its last
 response, ``axi_awready`` and ``axi_wready`` are high and every write
 response on the port arrives with L no larger than WRITE_ALLOW and 448.
 Counted from the cycle in which the export joins the round, burst j then
-sends its last beat no later than E(j), where E(j) = 100 × j for
-j ≤ 5, since each burst takes at most one turn after the one before it,
-and E(j) = max(E(j − 1) + 100, E(j − 5) + 550) for j > 5, since burst
-j waits at most 448 + 2 cycles for the entry of burst j − 5 and then one
-turn. This gives E(5k + r) = 100 × r + 550 × k ≤ 112 × j − 12 for
-1 ≤ r ≤ 5. The export joins the round at most seven cycles after the
-producer's finish, so its last response arrives by the finish plus 112 × N
-− 5 + WRITE_ALLOW, which is two cycles ahead of the F − 3 that
-completion needs (see below). At the reset value of 256, memory that
-answers every write within 256 cycles with ``axi_awready`` and
-``axi_wready`` high never causes WRITE_OVERRUN. ``make dma-share``
-measures the turns, the burst spans and the export ends for responses
-after 11 to 601 cycles, including 448 and 449.
+sends its last beat no later than E(j), where E(1) = 102,
+E(j) = E(j − 1) + 98 for 2 ≤ j ≤ 5, and
+E(j) = max(E(j − 1) + 98, E(j − 5) + 552) for j > 5, since burst j waits
+at most 448 + 2 cycles for the entry of burst j − 5 and then rejoins with
+a turn of 102. This gives E(5k + r) = 98 × r + 4 + 552 × k ≤ 112 × j − 10
+for 1 ≤ r ≤ 5. The export joins the round at most seven cycles after the
+producer's finish, so its last response arrives by the finish plus
+112 × N − 3 + WRITE_ALLOW, which is F − 3, the latest response that
+still completes the export (see below). There is no further margin. At the
+reset value of 256, memory that answers every write within 256 cycles
+with ``axi_awready`` and ``axi_wready`` high never causes WRITE_OVERRUN.
+``make dma-share`` checks every turn against 102 and 98 cycles, burst j
+against E(j) and every export end against E(N) plus the response latency
+and three cycles, for responses after 11 to 601 cycles, including 448 and
+449, and with WRITE_ALLOW 449 and 1,000.
 
 An export that misses this condition can still be open at its
-reservation end F, and it is then stopped there as described below. It
-ends at the response of the last burst it issued or at F, whichever is
-later. No burst is granted from F on, and at F at most 21 beats of the
-write port are still to be sent: the last beat of the burst on its way
-to W, one whole burst granted behind it and up to four beats in the
-output queue. With ``axi_wready`` high the last beat of the export's last
-issued burst therefore leaves by F + 20, and the export ends by F + 20 +
-L, with L the latency of that burst's response. For example, a U export
-in FP32 with M = 128, T = 32, ``u_stride`` 1024 and a 4 KB-aligned
-``u_addr`` has N = 64 and, with WRITE_ALLOW 256, D = 7,424. When every
-response comes 560 cycles after its last beat and all requesters are
-busy, burst 5k + r ends up to 100 × r + 662 × k cycles after the export
-joined the round. Burst 56 ends by cycle 7,382 of that count and burst
-57 joins the round only then, shortly before F, so the export is stopped
-at F with at most 57 bursts issued. It carries WRITE_OVERRUN, its other bursts are never written, and
-it ends by F + 580.
+reservation end F, and it is then stopped there as described below. No
+burst of it is granted from F on. Every burst granted before F is issued,
+also a burst granted in F − 1, whose address handshake comes in F or
+later, because a raised ``axi_awvalid`` is never withdrawn. Every beat of
+the export that is read from the export buffer in F or later carries
+WSTRB low, and only beats read up to F − 1, which hold the job's own
+data, are written. A burst granted in F − 1 is therefore written whole
+with WSTRB low. At F at most 21 beats of the write port are still to be
+sent: the last beat of the burst on its way to W, one whole burst
+granted behind it and up to four beats in the output queue. With
+``axi_awready`` and ``axi_wready`` high from F on, the last beat of the
+export's last granted burst therefore leaves by F + 20, and the export
+ends by F + 20 + L, with L the latency of that burst's response. A stall
+of either channel after F moves this end out by the stall.
+
+For example, a U export in FP32 with M = 128, T = 32, ``u_stride`` 1024
+and a 4 KB-aligned ``u_addr`` has N = 64 and, with WRITE_ALLOW 256,
+D = 7,424. When every response comes 560 cycles after its last beat and
+all requesters are busy, burst 5k + r ends up to 98 × r + 4 + 664 × k
+cycles after the export joined the round. Burst 56 ends by cycle 7,406 of
+that count, and burst 57 rejoins the round by cycle 7,402, shortly before
+F, so the export is stopped at F with at most 57 bursts granted. It
+carries WRITE_OVERRUN, its other bursts are never written, and it ends by
+F + 580.
 
 The reservation end F is the cycle in which the next job's producer may
 start on the bank, D cycles after the producer's finish on the internal
@@ -746,15 +787,17 @@ reservation, so an export whose last write response arrives in cycle
 F − 3 or earlier is complete and ends in the cycle of that response.
 Every other export carries WRITE_OVERRUN in its record, whether or not
 its words all reached memory. It is stopped in cycle F, also when other
-banks reach their reservation ends in the same cycle. It stops before any
-beat carries data of a newer job (the remaining beats of a burst whose
-address was issued are written with WSTRB low) and ends at the response
-of the last burst it issued or at F, whichever is later. An export that was stopped before it issued any burst
-therefore ends exactly at F. The end is taken as the timebase sampled in
-that cycle, which is the producer's finish plus D on the timebase unless a
-timebase jump came in between. For example, a Gram export at K = 12
-(20 beats) at a 4 KB-aligned ``gram_addr`` with WRITE_ALLOW 256 ends 480 cycles after stage 1 finished if
-the write port never served it.
+banks reach their reservation ends in the same cycle, and no beat of it
+carries data of a newer job. Its end is the later, in cycles, of F and
+the cycle of the write response of its last granted burst. An export
+that was stopped before any burst of it was granted therefore ends
+exactly at F. wb_time takes the timebase of the end cycle. That is the
+producer's finish plus D on the timebase unless a timebase jump is seen
+in a cycle after the finish up to and including the end cycle (F
+included). After a backward jump wb_time can therefore be below
+finish_time. For example, a Gram export at K = 12 (20 beats) at a 4
+KB-aligned ``gram_addr`` with WRITE_ALLOW 256 ends 480 cycles after stage
+1 finished if the write port never served it.
 
 The write port cuts every export into segments and a burst never runs
 past the end of a segment, past a 4 KB boundary or beyond 16 beats. The
@@ -964,7 +1007,15 @@ TIMEBASE_JUMP, retires every admitted job that has not started with
 outcome TIMEBASE_JUMP in order, flags the jobs in flight, and adds the size
 of the jump to SLOT_TIME, so later slot-relative releases keep their
 distance from the strobe. Heads not yet admitted keep their descriptors,
-and their releases are resolved against the corrected values.
+and their releases are resolved against the corrected values. A job is in
+flight from the cycle after its stage 1 start to the cycle before its
+record is formed.
+The record is formed when the job is the oldest without a record, stage 5
+has finished it, its exports have ended and the write response of the
+previous record has arrived, so a job whose exports have ended but whose
+record waits behind an older one is still flagged. A jump in the release
+cycle itself stops the start, and the job retires with outcome
+TIMEBASE_JUMP.
 
 A slot strobe increments SLOT_COUNT and captures the timebase of that cycle
 in SLOT_TIME.
@@ -986,13 +1037,19 @@ Further rules
   write failed. JOB_DONE is raised only for a successful record write and
   RECORD_LOST only for a failed one. CNT_JOBS counts jobs that started.
 * A slot-relative release is fixed when its slot's strobe arrives, and a
-  later timebase jump adds its size to it, as it does to SLOT_TIME.
+  later timebase jump adds its size to it, as it does to SLOT_TIME, until
+  the job is admitted. An admitted job keeps its release and
+  deadline_time. If it has not started, a jump retires it with outcome
+  TIMEBASE_JUMP, and if it has, its record carries the release and
+  deadline_time as admitted, and DEADLINE_MISS compares wb_time with that
+  deadline_time.
 * A head whose slot has passed is rejected with RELEASE_CONFLICT ahead of
   any release order, and its record has release_time and deadline_time 0.
 * A job that did not run never carries DEADLINE_MISS. A job that ran is
-  on time when its wb_time equals deadline_time. An export stopped by
-  WRITE_OVERRUN counts with its end, so a stop at or before deadline_time
-  does not by itself set DEADLINE_MISS.
+  on time when its wb_time equals deadline_time. An export stopped at F
+  counts with its end, the later of F and the write response of its last
+  granted burst, so a stop at or before deadline_time avoids
+  DEADLINE_MISS only when that response is also in time.
 * LATE_INPUT takes precedence over a read error that arrives after the
   release cycle.
 
@@ -1026,8 +1083,9 @@ Concurrent events
      - The check is cancelled, up to and including its last cycle, and the
        head is selected and checked again against the corrected time
    * - Reservation ends of several export banks
-     - Every export still open is stopped in that cycle and ends at the
-       response of its last issued burst or at F, whichever is later
+     - Every export not complete by F − 3 is stopped in that cycle and
+       ends at the later of F and the write response of its last granted
+       burst
    * - Export request on a bank whose stopped export still has write
        bursts outstanding
      - The old bursts hold the bank's tracker share until their
