@@ -706,10 +706,10 @@ visible at the port and the bank of a burst is known only from its
 address. Every bound in this section holds for any order. A testbench can
 rely on these: the bursts of one export are issued in segment order, the
 addresses leave in grant order, write data and write responses follow the
-order of the addresses, and between two bursts of a requester that stays in the round every
-other requester has at most one burst. Exports of concurrent jobs whose
-areas overlap therefore cannot be told apart at the port, and the end of
-each is then known only within the bounds above.
+order of the addresses, and between two bursts of a requester that stays
+in the round every other requester has at most one burst. Exports of
+concurrent jobs whose areas overlap therefore cannot be told apart at the
+port, and the end of each is then known only within the bounds above.
 
 A burst is outstanding from its grant to the handshake of its write
 response. At most 32 write bursts are outstanding, in fixed shares of the
@@ -1009,8 +1009,7 @@ of the jump to SLOT_TIME, so later slot-relative releases keep their
 distance from the strobe. Heads not yet admitted keep their descriptors,
 and their releases are resolved against the corrected values. A job is in
 flight from the cycle after its stage 1 start to the cycle before its
-record is formed.
-The record is formed when the job is the oldest without a record, stage 5
+record is formed. The record is formed when the job is the oldest without a record, stage 5
 has finished it, its exports have ended and the write response of the
 previous record has arrived, so a job whose exports have ended but whose
 record waits behind an older one is still flagged. A jump in the release
