@@ -65,21 +65,26 @@ dma-lint:
 # Write port share over memory latencies of 10 to 600 cycles on the default build, with long,
 # one-beat and mixed bursts, and at the response limit (447 and 448, responses after 448 and
 # 449 cycles). WRITE_ALLOW covers the latency up to the limit and is 256 beyond it, and three
-# latencies beyond the limit also run with WRITE_ALLOW 449 and 1000. Each line gives the longest
-# waits, turns and export spans and the stopped exports, and a run that fails is marked late.
+# latencies beyond the limit also run with WRITE_ALLOW 449 and 1000. Two latencies run with AW or
+# W ready in half of the cycles, where the turns and the drain bound do not apply and only the
+# answers, the shares and the export ends are checked. Each line gives the longest waits, turns
+# and export spans and the stopped exports, and a run that fails is marked late.
 DMA_SHARE_MODES := long short mixed
 DMA_SHARE_LATENCIES := $(shell seq 10 10 600) 447 448
 DMA_SHARE_ALLOWS := 449 1000
 DMA_SHARE_ALLOW_LATENCIES := 448 559 599
+DMA_SHARE_STALLS := aw w
+DMA_SHARE_STALL_LATENCIES := 100 448
 
 dma-share: $(DMA_BUILD)/default/tb_dma
 	@total=0; late=0; for mode in $(DMA_SHARE_MODES); do \
-	  runs="$(foreach l,$(DMA_SHARE_LATENCIES),$(l):0) $(foreach a,$(DMA_SHARE_ALLOWS),$(foreach l,$(DMA_SHARE_ALLOW_LATENCIES),$(l):$(a)))"; \
+	  runs="$(foreach l,$(DMA_SHARE_LATENCIES),$(l):0:) $(foreach a,$(DMA_SHARE_ALLOWS),$(foreach l,$(DMA_SHARE_ALLOW_LATENCIES),$(l):$(a):)) $(foreach t,$(DMA_SHARE_STALLS),$(foreach l,$(DMA_SHARE_STALL_LATENCIES),$(l):0:$(t)))"; \
 	  for run in $$runs; do \
-	  lat=$${run%%:*}; allow=$${run##*:}; \
+	  lat=$${run%%:*}; rest=$${run#*:}; allow=$${rest%%:*}; stall=$${rest#*:}; \
 	  if [ $$mode = long ]; then arg=; else arg=+share_$$mode; fi; \
 	  if [ $$allow != 0 ]; then arg="$$arg +share_allow=$$allow"; fi; \
-	  log=$(DMA_BUILD)/share.$$mode.$$lat.$$allow.log; \
+	  if [ -n "$$stall" ]; then arg="$$arg +share_stall=$$stall"; fi; \
+	  log=$(DMA_BUILD)/share.$$mode.$$lat.$$allow.$$stall.log; \
 	  $(DMA_BUILD)/default/tb_dma +share_latency=$$lat $$arg > $$log 2>&1; \
 	  line=$$(grep '^write share' $$log | tr '\n' ' '); \
 	  total=$$((total + 1)); \

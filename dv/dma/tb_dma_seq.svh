@@ -1047,6 +1047,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   int burst_over;
   int export_over;
   bit beyond;
+  string stall;
   what = $sformatf("write share L %0d %s bursts", latency,
                    (mode == SHARE_LONG) ? "long" : (mode == SHARE_SHORT) ? "short" : "mixed");
   clear_written();
@@ -1055,6 +1056,15 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   mem_config(100, 100, 2, 8);
   u_mem.b_lat_min = latency;
   u_mem.b_lat_max = latency;
+
+  // AW or W ready half of the cycles, outside the drain bound's condition
+  share_stalled = 0;
+  if ($value$plusargs("share_stall=%s", stall)) begin
+    share_stalled = 1;
+    if (stall == "aw") u_mem.aw_ready_pct = 50;
+    else u_mem.w_ready_pct = 50;
+    what = {what, ", ", stall, " stalled"};
+  end
   if (!$value$plusargs("share_allow=%d", share_allow)) begin
     share_allow = (latency + 1 > 256 && latency + 1 <= SHARE_RESPONSE_MAX) ? latency + 1 : 256;
   end
@@ -1136,10 +1146,10 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
 
   exp_abort_banks = '0;
   foreach (xread_forbidden[k, b]) xread_forbidden[k][b] = 0;
-  beyond = share_resp_max > SHARE_RESPONSE_MAX || share_resp_max > share_allow;
+  beyond = share_stalled || share_resp_max > SHARE_RESPONSE_MAX || share_resp_max > share_allow;
   share_excess(share_resp_max, burst_over, export_over);
 
-  $display("%s: %0d export and %0d record bursts in %0d cycles, responses %0d to %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), longest turn %0d %0d %0d %0d %0d %0d, most outstanding %0d %0d %0d %0d %0d %0d and %0d, %0d exports, span over 112 x j %0d, export over 112 x N + R + 3 %0d, %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
+  $display("%s: %0d export and %0d record bursts in %0d cycles, responses %0d to %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), longest turn %0d %0d %0d %0d %0d %0d, most outstanding %0d %0d %0d %0d %0d %0d and %0d, %0d exports, span over E(j) %0d, export over E(N) + R + 3 %0d, %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
            what, share_bursts.sum() - share_bursts[SHARE_REC], share_bursts[SHARE_REC],
            share_cycle, share_resp_min, share_resp_max, share_wait_max[0], share_wait_max[1],
            share_wait_max[2], share_wait_max[3], share_wait_max[4], share_wait_max[5],
@@ -1155,8 +1165,8 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   check(answered == exports && bad == 0, $sformatf(
         "%s: %0d of %0d exports answered, %0d with a bus error", what, answered, exports, bad));
   check(share_late == 0, $sformatf(
-        "%s: %0d export bursts took more than a turn of %0d cycles", what, share_late,
-        SHARE_WAIT_MAX));
+        "%s: %0d export bursts took longer than a turn (%0d from a join, %0d after a burst)",
+        what, share_late, SHARE_JOIN_TURN, SHARE_NEXT_TURN));
   check(share_over == 0, $sformatf(
         "%s: a bank or the records went %0d times above their share", what, share_over));
   check(share_end_bad == 0, $sformatf(
@@ -1167,7 +1177,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
           export_over <= 0, $sformatf(
           "%s: %0d exports open at their reservation end, bursts end up to %0d cycles and exports answer up to %0d cycles after their bound",
           what, share_aborts, burst_over, export_over));
-  end else begin
+  end else if (!share_stalled) begin
     check(share_stop_late_max <= int'(SHARE_STOP_BEATS + share_resp_max), $sformatf(
           "%s: a stopped export ends %0d cycles after its reservation end, %0d allowed", what,
           share_stop_late_max, SHARE_STOP_BEATS + share_resp_max));

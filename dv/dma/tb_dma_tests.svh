@@ -143,13 +143,16 @@ end
 // next in its export from the export request or from the last beat of the export's previous
 // burst, and its wait runs from there to its own last beat. A bank that holds its whole share
 // may go on two cycles after the response of its oldest burst, so its turn runs from the later
-// of the two. Every burst must end within one turn of 112 cycles, and burst j of an export
-// within 112 × j cycles of its request while responses come within SHARE_RESPONSE_MAX of
+// of the two. A burst must end within 102 cycles of its bank joining the round (one cycle after
+// the request, or the rejoin), or within 98 cycles of the previous burst's last beat, and burst
+// j of an export within E(j) of the join while responses come within SHARE_RESPONSE_MAX of
 // their last beat (interface specification, section Exports).
 localparam int unsigned SHARE_STREAMS = 7;
 localparam int unsigned SHARE_REC = 6;
 localparam int unsigned SHARE_BASE = 'h10;
 localparam int unsigned SHARE_WAIT_MAX = 112;
+localparam int unsigned SHARE_JOIN_TURN = 102;
+localparam int unsigned SHARE_NEXT_TURN = 98;
 localparam int unsigned SHARE_RESPONSE_MAX = 448;
 localparam int unsigned SHARE_FREE_DELAY = 2;
 
@@ -159,6 +162,8 @@ longint unsigned share_next[SHARE_STREAMS];
 int unsigned share_aw_stream[$];
 int unsigned share_wait_max[SHARE_STREAMS];
 int unsigned share_turn_max[SHARE_STREAMS];
+bit share_next_join[SHARE_STREAMS];
+bit share_stalled = 0;
 int unsigned share_bursts[SHARE_STREAMS];
 int unsigned share_late = 0;
 int unsigned share_beat = 0;
@@ -295,6 +300,7 @@ always @(posedge clk) begin
       int unsigned s;
       s = share_stream(exp_req.addr);
       share_next[s] = share_cycle;
+      share_next_join[s] = 1;
       share_exp_start[s] = share_cycle;
       share_exp_bursts[s] = 0;
       share_exp_end[s] = share_cycle - SHARE_REQUEST_DELAY + SHARE_WAIT_MAX * spec_bursts(exp_req) +
@@ -303,7 +309,10 @@ always @(posedge clk) begin
       share_exp_aborted[s] = 0;
       share_exp_b_seen[s] = 0;
     end
-    if (rec_req_valid && rec_req_ready) share_next[SHARE_REC] = share_cycle;
+    if (rec_req_valid && rec_req_ready) begin
+      share_next[SHARE_REC] = share_cycle;
+      share_next_join[SHARE_REC] = 1;
+    end
     if (axi_awvalid && axi_awready) begin
       int unsigned s;
       s = share_stream(axi_awaddr);
@@ -393,6 +402,8 @@ always @(posedge clk) begin
         int unsigned n;
         int unsigned wait_cycles;
         int unsigned turn;
+        int unsigned turn_max;
+        bit rejoin;
         longint unsigned from;
         s = share_aw_stream.pop_front();
         share_b_stream.push_back(s);
@@ -401,17 +412,31 @@ always @(posedge clk) begin
         // The turn starts when the burst is next and its bank has a share free
         n = share_bursts[s];
         from = share_next[s];
+        rejoin = 0;
         if (n >= share_of(s) && share_b_cycle[s].size() > n - share_of(s) &&
-            share_b_cycle[s][n-share_of(s)] + SHARE_FREE_DELAY > from) begin
+            share_b_cycle[s][n-share_of(s)] + SHARE_FREE_DELAY >= from) begin
           from = share_b_cycle[s][n-share_of(s)] + SHARE_FREE_DELAY;
+          rejoin = 1;
         end
         wait_cycles = int'(share_cycle - share_next[s]);
         turn = int'(share_cycle - from);
+        if (rejoin) begin
+          turn_max = SHARE_JOIN_TURN;
+        end else if (share_next_join[s]) begin
+          turn_max = SHARE_JOIN_TURN + 1;
+        end else begin
+          turn_max = SHARE_NEXT_TURN;
+        end
+        share_next_join[s] = 0;
         share_next[s] = share_cycle;
         share_bursts[s]++;
         if (wait_cycles > share_wait_max[s]) share_wait_max[s] = wait_cycles;
         if (turn > share_turn_max[s]) share_turn_max[s] = turn;
-        if (s != SHARE_REC && turn > SHARE_WAIT_MAX) share_late++;
+        if (s != SHARE_REC && turn > turn_max && !share_stalled) begin
+          share_late++;
+          $display("FAIL @%0d: stream %0d burst %0d took %0d cycles, %0d allowed", cycle, s, n,
+                   turn, turn_max);
+        end
         if (s != SHARE_REC) begin
           share_exp_bursts[s]++;
           share_span_index.push_back(share_exp_bursts[s]);
@@ -424,20 +449,29 @@ always @(posedge clk) begin
   end
 end
 
+// Bound E(j) on the last beat of burst j from the join, E(5k + r) = 98 × r + 4 + 552 × k
+function automatic int share_span_bound(int unsigned j);
+  int unsigned k;
+  int unsigned r;
+  k = (j - 1) / 5;
+  r = j - 5 * k;
+  return int'(SHARE_NEXT_TURN * r + SHARE_JOIN_TURN - SHARE_NEXT_TURN + 552 * k);
+endfunction
+
 // Longest excess of the export spans over their bounds, for response latency r. Burst j must
-// end within 112 × j cycles of its request, and the export must answer within its last burst's
-// bound plus r and the three cycles from the response.
+// end within E(j) of the join, one cycle after the request, and the export must answer within
+// its last burst's bound plus r and the three cycles from the response.
 function automatic void share_excess(int unsigned r, output int burst_over, output int export_over);
   burst_over  = -1000000;
   export_over = -1000000;
   foreach (share_span_index[i]) begin
     int over;
-    over = int'(share_span_cycles[i]) - int'(SHARE_WAIT_MAX * share_span_index[i]);
+    over = int'(share_span_cycles[i]) - 1 - share_span_bound(share_span_index[i]);
     if (over > burst_over) burst_over = over;
   end
   foreach (share_export_bursts[i]) begin
     int over;
-    over = int'(share_export_cycles[i]) - int'(SHARE_WAIT_MAX * share_export_bursts[i]) -
+    over = int'(share_export_cycles[i]) - 1 - share_span_bound(share_export_bursts[i]) -
         int'(r) - 3;
     if (over > export_over) export_over = over;
   end
