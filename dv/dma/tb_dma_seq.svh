@@ -638,6 +638,79 @@ task automatic test_overrun(msv_export_e kind, bit int16, stall_e stall, bit han
   mem_config(100, 100, 2, 8);
 endtask
 
+// A U export is stopped in the cycle after the grant of its third burst, with AWREADY held low
+// for 40 cycles from the stop in the second run. The burst is still issued, after the
+// stop, and every one of its beats is written with WSTRB low (interface specification, section
+// Exports).
+task automatic test_abort_after_grant(bit aw_held);
+  msv_exp_req_t r;
+  bit bank;
+  int unsigned grants;
+  int unsigned waited;
+  int unsigned empty_before;
+  int unsigned aw_seen;
+  int unsigned strobed;
+  addr_t burst_addr;
+  int unsigned burst_beats;
+  string what;
+  what = $sformatf("stop one cycle after a grant%s", aw_held ? ", AW held low" : "");
+  clear_written();
+  exp_rsps.delete();
+  mem_config(100, 100, 2, 8);
+  bank = 1'($urandom_range(1));
+  fill_xbuf(int'(EXPORT_U), bank, xbuf_words(EXPORT_U));
+  r = big_exp(EXPORT_U, bank, 2, 1'b0);
+  send_exp(r);
+
+  // Third grant of the export, seen before the clock edge that takes it
+  grants = 0;
+  waited = 0;
+  while (grants < 3 && waited < 20000) begin
+    @(negedge clk);
+    waited++;
+    if (u_dma.u_wsched.wsched_wr_valid && !u_dma.u_wsched.wsched_wr_burst.record) begin
+      grants++;
+      burst_addr  = addr_t'(u_dma.u_wsched.wsched_wr_burst.addr);
+      burst_beats = int'(u_dma.u_wsched.wsched_wr_burst.len) + 1;
+    end
+  end
+  check(grants == 3, $sformatf("%s: third burst granted", what));
+  if (aw_held) u_mem.aw_ready_pct = 0;
+  empty_before = u_mem.w_beats_empty;
+  aw_seen = 0;
+  fork
+    send_abort(EXPORT_U, bank);
+    fill_xbuf(int'(EXPORT_U), bank, xbuf_words(EXPORT_U));
+    begin
+      repeat (40) @(negedge clk);
+      u_mem.aw_ready_pct = 100;
+    end
+    begin
+      waited = 0;
+      while (aw_seen == 0 && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+        if (axi_awvalid && axi_awready && addr_t'(axi_awaddr) == burst_addr) aw_seen++;
+      end
+    end
+  join
+  wait_count(RSP_EXP, 1, what);
+  check(exp_rsps[0].overrun && !exp_rsps[0].bus_error, $sformatf("%s: overrun flagged", what));
+  check(aw_seen == 1, $sformatf("%s: the burst granted before the stop was issued", what));
+  check(u_mem.w_beats_empty - empty_before >= burst_beats, $sformatf(
+        "%s: %0d beats with WSTRB low, at least %0d wanted", what,
+        u_mem.w_beats_empty - empty_before, burst_beats));
+  strobed = 0;
+  for (int unsigned b = 0; b < 32 * burst_beats; b++) begin
+    if (u_mem.written.exists(burst_addr + b)) strobed++;
+  end
+  check(strobed == 0, $sformatf("%s: %0d bytes of the burst written", what, strobed));
+  check(xread_bad == 0, $sformatf("%s: %0d export buffer reads after the stop", what, xread_bad));
+  xread_forbidden[int'(EXPORT_U)][bank] = 0;
+  clear_written();
+  mem_config(100, 100, 2, 8);
+endtask
+
 // A channel read error and an export write error in the same cycle are both reported, read first
 task automatic test_error_pair();
   addr_t a;
@@ -1280,6 +1353,8 @@ initial begin
   test_overrun(EXPORT_U, 1'b1, STALL_AW, 1'b1);
   test_bus_error_rings();
   test_abort_unissued();
+  test_abort_after_grant(1'b0);
+  test_abort_after_grant(1'b1);
   test_abort_together(0);
   test_abort_together(1);
   test_reset();
