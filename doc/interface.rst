@@ -752,7 +752,9 @@ with ``axi_awready`` and ``axi_wready`` high never causes WRITE_OVERRUN.
 ``make dma-share`` checks every turn against 102 and 98 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
 and three cycles, for responses after 11 to 601 cycles, including 448 and
-449, and with WRITE_ALLOW 449 and 1,000.
+449, and with WRITE_ALLOW 449 and 1,000. Its runs with ``axi_awready`` or
+``axi_wready`` high in half of the cycles check only the shares and the
+export ends.
 
 An export that misses this condition can still be open at its
 reservation end F, and it is then stopped there as described below. No
