@@ -637,6 +637,79 @@ task automatic test_overrun(msv_export_e kind, bit int16, stall_e stall, bit han
   mem_config(100, 100, 2, 8);
 endtask
 
+// A U export is stopped in the cycle after the grant of its third burst, with AWREADY held low
+// for 40 cycles from the stop in the second run. The burst is still issued, after the
+// stop, and every one of its beats is written with WSTRB low (interface specification, section
+// Exports).
+task automatic test_abort_after_grant(bit aw_held);
+  msv_exp_req_t r;
+  bit bank;
+  int unsigned grants;
+  int unsigned waited;
+  int unsigned empty_before;
+  int unsigned aw_seen;
+  int unsigned strobed;
+  addr_t burst_addr;
+  int unsigned burst_beats;
+  string what;
+  what = $sformatf("stop one cycle after a grant%s", aw_held ? ", AW held low" : "");
+  clear_written();
+  exp_rsps.delete();
+  mem_config(100, 100, 2, 8);
+  bank = 1'($urandom_range(1));
+  fill_xbuf(int'(EXPORT_U), bank, xbuf_words(EXPORT_U));
+  r = big_exp(EXPORT_U, bank, 2, 1'b0);
+  send_exp(r);
+
+  // Third grant of the export, seen before the clock edge that takes it
+  grants = 0;
+  waited = 0;
+  while (grants < 3 && waited < 20000) begin
+    @(negedge clk);
+    waited++;
+    if (u_dma.u_wsched.wsched_wr_valid && !u_dma.u_wsched.wsched_wr_burst.record) begin
+      grants++;
+      burst_addr  = addr_t'(u_dma.u_wsched.wsched_wr_burst.addr);
+      burst_beats = int'(u_dma.u_wsched.wsched_wr_burst.len) + 1;
+    end
+  end
+  check(grants == 3, $sformatf("%s: third burst granted", what));
+  if (aw_held) u_mem.aw_ready_pct = 0;
+  empty_before = u_mem.w_beats_empty;
+  aw_seen = 0;
+  fork
+    send_abort(EXPORT_U, bank);
+    fill_xbuf(int'(EXPORT_U), bank, xbuf_words(EXPORT_U));
+    begin
+      repeat (40) @(negedge clk);
+      u_mem.aw_ready_pct = 100;
+    end
+    begin
+      waited = 0;
+      while (aw_seen == 0 && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+        if (axi_awvalid && axi_awready && addr_t'(axi_awaddr) == burst_addr) aw_seen++;
+      end
+    end
+  join
+  wait_count(RSP_EXP, 1, what);
+  check(exp_rsps[0].overrun && !exp_rsps[0].bus_error, $sformatf("%s: overrun flagged", what));
+  check(aw_seen == 1, $sformatf("%s: the burst granted before the stop was issued", what));
+  check(u_mem.w_beats_empty - empty_before >= burst_beats, $sformatf(
+        "%s: %0d beats with WSTRB low, at least %0d wanted", what,
+        u_mem.w_beats_empty - empty_before, burst_beats));
+  strobed = 0;
+  for (int unsigned b = 0; b < 32 * burst_beats; b++) begin
+    if (u_mem.written.exists(burst_addr + b)) strobed++;
+  end
+  check(strobed == 0, $sformatf("%s: %0d bytes of the burst written", what, strobed));
+  check(xread_bad == 0, $sformatf("%s: %0d export buffer reads after the stop", what, xread_bad));
+  xread_forbidden[int'(EXPORT_U)][bank] = 0;
+  clear_written();
+  mem_config(100, 100, 2, 8);
+endtask
+
 // A channel read error and an export write error in the same cycle are both reported, read first
 task automatic test_error_pair();
   addr_t a;
@@ -1046,6 +1119,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   int burst_over;
   int export_over;
   bit beyond;
+  string stall;
   what = $sformatf("write share L %0d %s bursts", latency,
                    (mode == SHARE_LONG) ? "long" : (mode == SHARE_SHORT) ? "short" : "mixed");
   clear_written();
@@ -1054,6 +1128,15 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   mem_config(100, 100, 2, 8);
   u_mem.b_lat_min = latency;
   u_mem.b_lat_max = latency;
+
+  // AW or W ready half of the cycles, outside the drain bound's condition
+  share_stalled = 0;
+  if ($value$plusargs("share_stall=%s", stall)) begin
+    share_stalled = 1;
+    if (stall == "aw") u_mem.aw_ready_pct = 50;
+    else u_mem.w_ready_pct = 50;
+    what = {what, ", ", stall, " stalled"};
+  end
   if (!$value$plusargs("share_allow=%d", share_allow)) begin
     share_allow = (latency + 1 > 256 && latency + 1 <= SHARE_RESPONSE_MAX) ? latency + 1 : 256;
   end
@@ -1135,10 +1218,10 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
 
   exp_abort_banks = '0;
   foreach (xread_forbidden[k, b]) xread_forbidden[k][b] = 0;
-  beyond = share_resp_max > SHARE_RESPONSE_MAX || share_resp_max > share_allow;
+  beyond = share_stalled || share_resp_max > SHARE_RESPONSE_MAX || share_resp_max > share_allow;
   share_excess(share_resp_max, burst_over, export_over);
 
-  $display("%s: %0d export and %0d record bursts in %0d cycles, responses %0d to %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), longest turn %0d %0d %0d %0d %0d %0d, most outstanding %0d %0d %0d %0d %0d %0d and %0d, %0d exports, span over 112 x j %0d, export over 112 x N + R + 3 %0d, %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
+  $display("%s: %0d export and %0d record bursts in %0d cycles, responses %0d to %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), longest turn %0d %0d %0d %0d %0d %0d, most outstanding %0d %0d %0d %0d %0d %0d and %0d, %0d exports, span over E(j) %0d, export over E(N) + R + 3 %0d, %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
            what, share_bursts.sum() - share_bursts[SHARE_REC], share_bursts[SHARE_REC],
            share_cycle, share_resp_min, share_resp_max, share_wait_max[0], share_wait_max[1],
            share_wait_max[2], share_wait_max[3], share_wait_max[4], share_wait_max[5],
@@ -1154,8 +1237,8 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   check(answered == exports && bad == 0, $sformatf(
         "%s: %0d of %0d exports answered, %0d with a bus error", what, answered, exports, bad));
   check(share_late == 0, $sformatf(
-        "%s: %0d export bursts took more than a turn of %0d cycles", what, share_late,
-        SHARE_WAIT_MAX));
+        "%s: %0d export bursts took longer than a turn (%0d from a join, %0d after a burst)",
+        what, share_late, SHARE_JOIN_TURN, SHARE_NEXT_TURN));
   check(share_over == 0, $sformatf(
         "%s: a bank or the records went %0d times above their share", what, share_over));
   check(share_end_bad == 0, $sformatf(
@@ -1166,7 +1249,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
           export_over <= 0, $sformatf(
           "%s: %0d exports open at their reservation end, bursts end up to %0d cycles and exports answer up to %0d cycles after their bound",
           what, share_aborts, burst_over, export_over));
-  end else begin
+  end else if (!share_stalled) begin
     check(share_stop_late_max <= int'(SHARE_STOP_BEATS + share_resp_max), $sformatf(
           "%s: a stopped export ends %0d cycles after its reservation end, %0d allowed", what,
           share_stop_late_max, SHARE_STOP_BEATS + share_resp_max));
@@ -1269,6 +1352,8 @@ initial begin
   test_overrun(EXPORT_U, 1'b1, STALL_AW, 1'b1);
   test_bus_error_rings();
   test_abort_unissued();
+  test_abort_after_grant(1'b0);
+  test_abort_after_grant(1'b1);
   test_abort_together(0);
   test_abort_together(1);
   test_reset();
