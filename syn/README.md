@@ -328,12 +328,12 @@ although the engine ties it to a constant.
 
 The slice has no figure on these lanes yet. All three were synthesized
 again, msv_dcsec_lane (25,457 cells, +1,431.2 ps WC) and msv_dc_lane_ops
-(43,371 cells, +878.6 ps WC) with the area script, but the join's timing run
-had not reached its first report. On its own (commit 6dbacb8) it has 80,639
-cells, 8,284 µm² and 3 macros and meets with 1,414.1 ps at the slow corner
-and 1,935.2 ps at the fast one (hold +30.6 ps and +20.2 ps), against 1,176.6
-ps and 1,825.3 ps at commit bcdf15e. Its worst path now runs from a live
-flag (`live[19]`) through the pair's window mask, the priority pick and the
+(43,371 cells, +878.6 ps WC) with the area script, but the join has not been
+timed yet. The merge lane on its own (commit 6dbacb8) has 80,639 cells,
+8,284 µm² and 3 macros and meets with 1,414.1 ps at the slow corner and
+1,935.2 ps at the fast one (hold +30.6 ps and +20.2 ps), against 1,176.6 ps
+and 1,825.3 ps at commit bcdf15e. Its worst path now runs from a live flag
+(`live[19]`) through the pair's window mask, the priority pick and the
 one-hot pole select to bit 5 of the b operand of its adder 0 request
 (`ops_req[269]`), which feeds the shared adder 2. No request depends on
 `ctrl` within the cycle any more. The selects measured as named paths, in
