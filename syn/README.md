@@ -331,8 +331,10 @@ SYN_STAGE=synth`) and the other two with the area script. The lane index is
 a port of the lane runs and of the slice with the usual 300 ps input delay,
 although the engine ties it to a constant.
 
-The slice has not been timed on these lanes, and only the merge lane has
-been synthesized again. On its own (commit 6dbacb8) it has 80,639 cells,
+The slice has no figure on these lanes yet. All three were synthesized
+again, msv_dcsec_lane (25,457 cells, +1,431.2 ps WC) and msv_dc_lane_ops
+(43,371 cells, +878.6 ps WC) with the area script, but the join has not been
+timed yet. The merge lane on its own (commit 6dbacb8) has 80,639 cells,
 8,284 µm² and 3 macros and meets with 1,414.1 ps at the slow corner and
 1,935.2 ps at the fast one (hold +30.6 ps and +20.2 ps), against 1,176.6 ps
 and 1,825.3 ps at commit bcdf15e. Its worst path now runs from a live flag
