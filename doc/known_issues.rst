@@ -30,11 +30,9 @@ Design faults not yet fixed
   WRITE_OVERRUN itself (interface specification, Concurrent events). The
   checker assertions cover the share counts, but no test provokes the
   second overrun.
-* Power, not function (low): every merged msv_dcvec lane reads its Q RAM
-  in every issue cycle of the merge multiply, although its word is taken
-  in one of them, and the result write reads the Q RAM of lanes at or
-  above K. The matrix-vector reads of the Householder store likewise
-  enable every lane bank, including lanes at or below k and at or above K.
+* Power, not function (low): the matrix-vector reads of the Householder
+  store enable every lane bank, including lanes at or below k and at or
+  above K, whose words are not used.
 
 Missed targets
 --------------
@@ -49,8 +47,8 @@ Missed targets
      - Measured by
    * - 3 ns at the slow corner, D&C lane slice
      - positive setup slack
-     - -163.1 ps from the control word through the merge lane (-194.3 ps
-       from the lane index port), +1,318.9 ps at the fast corner
+     - -24.7 ps from a live flag through the merge lane's pair select
+       into the shared adder 2, +1,407.1 ps at the fast corner
      - ``make synth-join UNIT=msv_dc_slice``
    * - CI time
      - about 30 minutes
@@ -89,21 +87,17 @@ D&C unit test or mutants that start as soon as their test's build is done.
 Not built or not run
 --------------------
 
-* The D&C lane slice still misses 3 ns at the slow corner through the
-  merge lane. Joined with the lane operator set (``make synth-join
-  UNIT=msv_dc_slice``), the lanes of commit c07e00c missed by 559 ps from
-  the control word and by 32 ps from the live flags. The lanes now decode
-  their requests one cycle ahead with no change to the schedule, and the
-  merge lane picks its pair one-hot. On the final RTL the solver half meets
-  (+46.4 ps worst, ``make synth-join UNIT=msv_dcsec_slice``) and so do the
-  live flags (+61.8 ps), but the whole slice misses by 194 ps from the lane
-  index port (a constant in the engine, so pessimistic) and by 163 ps from
-  the control word, through the merge lane into the first stage of the
-  shared adder 2. ABC stopped with a segmentation fault on the new
-  msv_dcvec_lane with the area script, so that lane was synthesized with
-  the speed script for this join and the other two with the area script.
-  The remaining path needs the merge lane's request decode registered like
-  the solver's, or a register on the request, which moves the schedule.
+* The D&C lane slice still misses 3 ns at the slow corner, by 24.7 ps
+  (``make synth-join UNIT=msv_dc_slice``, commit 6dbacb8), after three
+  rounds: -559 ps with no decode registered, -163.1 ps with the solver's
+  decode registered a cycle ahead, and -24.7 ps with the merge lane's pair
+  windows and the lane base and offset registered as well. No request
+  depends on the control word within its cycle now. The worst path runs
+  from a live flag through the merge lane's priority pick and one-hot pole
+  select, with about 300 ps of fan-out buffers, into the first stage of the
+  shared adder 2. A copy of the pick per operand or a register in part of
+  the select would close it. The join was stopped before its per-group
+  reports, and ABC still needs the speed script for msv_dcvec_lane.
 * msv_dc_engine has no timing figure of its own. It was synthesized with
   its 32 solver lanes, 32 merge lanes and 32 lane operator sets kept
   (``make synth UNIT=msv_dc_engine KEEP=1 ABC_AREA=1``): the rest is
@@ -113,11 +107,21 @@ Not built or not run
   in the pre-placement buffering of the cut netlist, before any report.
   The flattened engine was not tried again after the two earlier attempts
   stopped in the coarse passes of Yosys.
-* The flattened design (``make synth-top``, K_MAX 8) stopped at its
-  70-minute limit in the resource sharing pass of Yosys, where it had been
-  since about minute 10 (peak 3.3 GB). A K_MAX 8 run with the big blocks
-  kept (``SYN_KEEP_msv_top`` in ``syn/rules.mk``) was prepared and not
-  run, so the design has not been synthesized whole at any build.
+* The whole design was synthesized at K_MAX 8 with its lanes, stores and
+  D&C lane blocks kept (``make synth UNIT=msv_top BUILD=k8 KEEP=1
+  ABC_AREA=1 SYN_KEPT_PATHS=0 SYN_KEPT_INPUTS=0``, RTL of commit 9b2ec27):
+  the rest meets 3 ns at both corners (+626.5 ps setup at the slow corner,
+  +12.1 ps hold), but only with the input delays of the 160,772 kept-block
+  output bits dropped, so no path that starts inside a kept block is
+  timed. With those delays the timing step stopped at its 90-minute cap in
+  its first timing update. The kept blocks were not synthesized at K_MAX 8,
+  so the whole design has no area. The flattened K_MAX 8 run
+  (``make synth-top``) stopped at 70 minutes in the Yosys resource sharing
+  pass, and again with that pass switched off (``SHARE=0``) after 41
+  minutes in the ``opt`` pass before ABC, at 12.2 GB, stopped by hand. The
+  full-size design was not synthesized whole, and the rest of this round's
+  RTL changes (write tracker shares, export abort mask, Householder store
+  read enables, D&C merge lane decode) was not synthesized.
 * The kept-block runs (msv_hh, msv_gram, msv_back, msv_ubuild) bound a
   path from the rest into a kept block and out of one, but not a path from
   one kept block through the rest into another. msv_back has one of 282 ps
@@ -163,6 +167,20 @@ Not built or not run
   times. The job slots are exercised by the one-ring streams (``random``
   with ``+RINGS=1``, 12 and 24 jobs), ``s3_late_rows`` and the msv_cmd
   unit test.
+* The write port's turn bounds (102 cycles from a requester's join, 98
+  after a burst, interface specification, Exports) are checked by ``make
+  dma-share``, but in its 135 runs within the drain condition the longest
+  turn was 82 cycles. No run builds the 21-beat backlog at a join, so the
+  102 comes from reading msv_dma_wr and msv_dma_wsched. The share runs
+  with AW and W stalls check answers, shares and export ends, and no run of
+  the share test checks data.
+* The admission check now computes every higher-priority head with the
+  register values that the candidate read (review finding V5). ``make
+  cmd-test`` and ``make cmd-formal`` pass on it, but no case writes
+  PREFETCH_ALLOW or WRITE_ALLOW between the candidate's and a higher
+  head's computation. The request slots of exports whose producers finish
+  one cycle apart (V8) and the in-flight rule for TIMEBASE_JUMP (V4) were
+  written from the RTL and have no test of their own.
 * The U FP32 and Gram shapes of review finding R2-3 pass on the old RTL
   too, because no top-level traffic put them past the old bound, so their
   tests check only the new one.

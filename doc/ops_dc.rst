@@ -560,17 +560,22 @@ them:
 * The lanes decode their operator requests a cycle ahead. msv_dc_seq
   also presents the sequencer state of the next cycle (``ahead``), and
   msv_dcsec_decode and msv_dcvec_decode register from it the lane's block
-  geometry (msv_dc_geom), every step compare of the request selects and
-  the bus position of every streamed operand. The path from a flop to the
+  geometry (msv_dc_geom_ahead, block base and the lane's offset included),
+  every step compare of the request selects and the bus position of every
+  streamed operand. The path from a flop to the
   first stage of an operator is then the request select, the cross-lane
   operand select and the owner select of msv_dc_lane_ops. The solver's
   split position enters its decode as well. It is written in origin cycle
   0 and first compared for evaluation cycle 14, so the early compare
   always sees its final value. The live flags of a close-pole pair change
   in the cycle before the pair is read, so they cannot be decoded early.
-  msv_dcvec_select instead picks the pair's poles and weights one-hot over
-  the lanes, without the encoded positions. No cycle of the schedule
-  changes.
+  msv_dcvec_decode registers instead which lanes hold the two halves of
+  the close-pole group at the coming tree step, and msv_dcvec_select masks
+  those windows with the live flags and picks the pair's poles and weights
+  one-hot over the lanes. A merge lane reads its Q RAM in the merge
+  multiply only in the step whose column is its own position, and in the
+  result write only when its lane index is below K. No cycle of the
+  schedule changes.
 * There is no reciprocal unit. A lane never needs a reciprocal in a cycle
   in which it divides, so every ``recip(x)`` of the listing is formed as
   ``div(ONE, x)`` on the lane's divider, with the same latency. Both are

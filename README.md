@@ -107,8 +107,8 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
 | Units at 3 ns, both corners | positive setup slack | +630 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist, D&C lanes +809 to +916 ps each alone | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
 | Units with lanes, stores and operators kept as blocks | positive setup slack | rest of msv_hh +1,921 ps, msv_gram +2,046 ps, msv_back +2,004 ps, msv_ubuild +1,736 ps at the slow corner; rest of msv_dc_engine not finished (area 510,122 µm² per engine) | `make synth UNIT=<unit> KEEP=1 ABC_AREA=1` |
-| D&C lane with its operator set | positive setup slack | solver half +46 ps at the slow corner after the one-cycle-ahead decode (-559 ps before); whole slice -163 ps through the merge lane (listed) | `make synth-join UNIT=msv_dcsec_slice`, `UNIT=msv_dc_slice` |
-| Whole design | synthesized and timed | not finished (K_MAX 8 flattened stopped at 70 minutes in Yosys) | `make synth-top` |
+| D&C lane with its operator set | positive setup slack | whole slice -24.7 ps at the slow corner from a live flag through the merge lane's pair select (listed; -163 ps and -559 ps in earlier rounds) | `make synth-join UNIT=msv_dc_slice` |
+| Whole design | synthesized and timed | K_MAX 8 with lanes, stores and D&C lane blocks kept: rest 516,082 cells, 91,740 µm², 54 macros, +626.5 ps setup at the slow corner, +12.1 ps hold, paths out of the kept blocks not timed; flattened run not finished | `make synth UNIT=msv_top BUILD=k8 KEEP=1 ABC_AREA=1 SYN_KEPT_PATHS=0 SYN_KEPT_INPUTS=0`, `make synth-top SHARE=0` |
 | FP operators per D&C lane | one of a kind for each busy in the same cycle | 11 (18 before the sharing), 704 over both engines | counted from the RTL of `msv_dc_lane_ops` |
 
 The accuracy figures come from the C reference model, which the RTL matches

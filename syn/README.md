@@ -331,18 +331,21 @@ SYN_STAGE=synth`) and the other two with the area script. The lane index is
 a port of the lane runs and of the slice with the usual 300 ps input delay,
 although the engine ties it to a constant.
 
-The slice has no figure on these lanes yet. All three were synthesized
-again, msv_dcsec_lane (25,457 cells, +1,431.2 ps WC) and msv_dc_lane_ops
-(43,371 cells, +878.6 ps WC) with the area script, but the join has not been
-timed yet. The merge lane on its own (commit 6dbacb8) has 80,639 cells,
-8,284 µm² and 3 macros and meets with 1,414.1 ps at the slow corner and
-1,935.2 ps at the fast one (hold +30.6 ps and +20.2 ps), against 1,176.6 ps
-and 1,825.3 ps at commit bcdf15e. Its worst path now runs from a live flag
-(`live[19]`) through the pair's window mask, the priority pick and the
-one-hot pole select to bit 5 of the b operand of its adder 0 request
-(`ops_req[269]`), which feeds the shared adder 2. No request depends on
-`ctrl` within the cycle any more. The selects measured as named paths, in
-ps:
+On these lanes (commit 6dbacb8) the slice misses 3 ns at the slow corner by
+24.7 ps (`make synth-join UNIT=msv_dc_slice`, +1,407.1 ps at the fast
+corner, hold +30.6 ps and +20.2 ps). msv_dcsec_lane (25,457 cells,
++1,431.2 ps WC alone) and msv_dc_lane_ops (43,371 cells, +878.6 ps WC alone)
+were synthesized with the area script and the merge lane with the speed
+script. The worst path starts at a live flag (`live[19]`), runs through the
+merge lane's pair window mask, priority pick and one-hot pole select (about
+980 ps, of which about 300 ps are the buffers of the pick's fan-out to 64
+operand bits) and ends in the first stage of the shared adder 2
+(`u_ops.u_ops.g_add[2].u_add.stage_s1[20]`). The join was stopped before
+its per-group reports, so the named paths of the slice have no figure. On
+its own the merge lane has 80,639 cells, 8,284 µm² and 3 macros and meets
+with 1,414.1 ps at the slow corner and 1,935.2 ps at the fast one, against
+1,176.6 ps and 1,825.3 ps at commit bcdf15e. No request depends on `ctrl`
+within the cycle any more. Its selects measured as named paths, in ps:
 
 | Merge lane paths | WC setup | BC setup |
 |---|---|---|
@@ -353,18 +356,14 @@ ps:
 | from `zh` | 2139.6 | 2276.0 |
 | from `q_rd_data` | 2064.3 | 2244.1 |
 
-The last slice figures are for commit bcdf15e, on which only the solver
-lane decoded ahead. There the slice missed 3 ns at the slow corner by
-163.1 ps from `ctrl`, through the merge lane's pair select into the first
-stage of the shared adder 2, and by 194.3 ps from `lane`, through the base
-and offset that were then formed behind the geometry register (+1,318.9 ps
-at the fast corner). Neither path exists now, because the group window,
-the base and the offset come from registers. The path from the
-live flags met there with 61.8 ps, and the merge lane's part of it is
-the same, so it is expected to be the worst path of the slice. Commit
-c07e00c, with no decode registered, missed by 559 ps. The path from
-msv_dc_seq into the decode registers is timed only from the 300 ps budget on
-`ahead`.
+The slice figures before were -163.1 ps from `ctrl` and -194.3 ps from
+`lane` at commit bcdf15e, on which only the solver lane decoded ahead, and
+-559 ps at commit c07e00c, with no decode registered. Neither of the first
+two paths exists now, because the group window, the base and the offset
+come from registers. The remaining 25 ps would go with a copy of the pair
+pick per operand or a register in part of the select. The path from
+msv_dc_seq into the decode registers is timed only from the 300 ps budget
+on `ahead`.
 
 ### Whole design
 
