@@ -661,3 +661,132 @@ below were fixed in the text, the RTL or the tests.
      - All responses on the port (W2). Any miss of the condition leads
        to the stop rule (W1). At most 21 beats are left at F.
      - As W1.
+
+A second review of the corrected text, again from the requirements and the
+interface specification alone, checked the answers to W1 to W11 and worked
+the stop at F, the turn and the register reads of a check through cycle by
+cycle. Its findings were fixed in the text, in msv_cmd_admit (V5) and in
+the write port unit tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - SV1 gets its second burst in J − 1 while its burst ahead is still
+       in the data path, U0 joins at J, and four more banks and the
+       records rejoin at J to J + 4. U0's first burst ends 102 cycles
+       after its join, beyond the stated turn of 100, and E(1) ≤ 100
+       fails.
+     - medium
+     - The turn is taken from the RTL pipeline: at most 98 cycles from
+       the previous burst's last beat while the requester stays in the
+       round, and 102 from a join (an idle port needs 100, a busy one
+       can hold 21 beats granted before the join, the whole burst among
+       them counting as one of the five). E(1) = 102, E(j) = max(E(j −
+       1) + 98, E(j − 5) + 552), E(5k + r) = 98r + 4 + 552k ≤ 112j − 10,
+       so the last response comes by F − 3 with no further margin. The
+       Admission text says 552 of the 560 cycles.
+     - ``make dma-share`` now checks every burst against 102 cycles from
+       a join (103 from the request), 98 from the previous last beat,
+       burst j against E(j) and each export end against E(N) + L + 3.
+   * - V2
+     - A burst granted in F − 1 has its address handshake in F or later.
+       Whether it is issued, which strobes its beats carry and how late
+       the export ends with AWREADY low were not stated, and
+       "outstanding" was no longer defined.
+     - medium
+     - Stated from the RTL: every burst granted before F is issued
+       (AWVALID is never withdrawn), every beat of the export read from
+       the export buffer in F or later has WSTRB low, so a burst granted
+       in F − 1 is written whole with WSTRB low, and the end is F + 20 +
+       L with AWREADY and WREADY high from F on, later by any stall
+       after F. A burst is outstanding from its grant to its response
+       handshake. No data fault found: the stop is taken per export
+       place at the buffer read, and a place is freed only after all
+       write responses of its bursts.
+     - Unit test ``abort_after_grant`` (``make dma-test``): a U export
+       stopped in the cycle after the grant of its third burst, with
+       AWREADY high and held low for 40 cycles, checks that the burst is
+       issued, that all its beats carry WSTRB low, that none of its
+       bytes is written and that no buffer read follows the stop. The
+       ``overrun`` cases cover the other stop points.
+   * - V3
+     - A stopped export after a backward timebase jump: "whichever is
+       later" could be read on the timebase, and a jump in F itself was
+       not covered.
+     - medium
+     - The end is the later in cycles, wb_time is the timebase of the
+       end cycle and can be below finish_time, and a jump from the cycle
+       after the finish up to the end cycle, F included, counts.
+     - Text only. Not run.
+   * - V4
+     - TIMEBASE_JUMP for a job whose exports have ended but whose record
+       waits, and a slot-relative release after admission across a jump,
+       were undefined.
+     - medium
+     - Stated from msv_cmd_jobs and msv_cmd_fetch: in flight
+       from the cycle after the stage 1 start to the cycle before the
+       record is formed, a jump in the release cycle gives outcome
+       TIMEBASE_JUMP, and the jump correction applies to slot-relative
+       releases only until admission, after which release_time and
+       deadline_time stay as admitted.
+     - Text only. Not run in a test of this change.
+   * - V5
+     - The higher-priority comparison reads PREFETCH_ALLOW and
+       WRITE_ALLOW in a later cycle than the candidate, so a register
+       write during the check can reject a candidate that the values of
+       S + 1 would admit.
+     - medium
+     - msv_cmd_admit holds the values that the candidate reads in S + 1,
+       and every higher head of the same check is computed with them. A
+       restarted check reads the registers again.
+     - ``make cmd-test`` and ``make cmd-formal`` on the change. No case
+       writes a register between the candidate's and a higher head's
+       computation.
+   * - V6
+     - A stop at F before deadline_time with a late last response read
+       as no DEADLINE_MISS.
+     - low
+     - Further rules: a stopped export counts with its end, the later of
+       F and its last granted burst's response.
+     - Text only.
+   * - V7
+     - The Concurrent events row missed exports whose last response came
+       in F − 2 or F − 1.
+     - low
+     - "Every export not complete by F − 3 is stopped in that cycle".
+     - Text only.
+   * - V8
+     - The request cycle for finishes one cycle apart was not given.
+     - low
+     - Stated from msv_cmd_exports: the lowest pending kind
+       is presented first, never twice in the cycle it is presented, so
+       U at t and GRAM at t + 1 are requested in t + 2 and t + 3, GRAM
+       at t and U at t + 1 in t + 2 and t + 4.
+     - Text only. Not simulated.
+   * - W7 (again)
+     - The bank of a burst is not visible at the port, so overlapping
+       export areas of concurrent jobs cannot be told apart.
+     - low
+     - Order not fixed. The text says why (the round follows the eight
+       export places), that every bound holds for any order, and what a
+       testbench may rely on (segment order within an export, grant
+       order on AW, W and B in AW order, at most one burst of any other
+       requester between two bursts of one that stays in the round).
+     - Text only.
+   * - W8 (again)
+     - ``make dma-share`` left out WRITE_ALLOW above 448 and AW and W
+       stalls.
+     - low
+     - WRITE_ALLOW 449 and 1,000 were already in the target. AW and W
+       ready in half of the cycles now run at responses of 100 and 448
+       cycles for all three burst modes, checking answers, shares and
+       export ends (turns and the drain bound do not apply there, and
+       the share test checks no data).
+     - ``make dma-share``.
