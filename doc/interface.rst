@@ -614,13 +614,10 @@ Admission
   used by the candidate, and a later one is not. For a head selected when
   the timebase equals R − ADMIT_WINDOW + 1, the last write it uses is the
   one in that cycle. Each higher-priority head of the comparison is
-  computed after the candidate, one head at a time in ring order, and
-  reads both registers in the cycle in which its own computation starts.
-  Both sides of its comparison use those values, but they can differ from
-  the candidate's when a register is written during the check, so
-  firmware should change the two registers only while no head is
-  eligible. A check that is cancelled and started again reads the
-  registers again.
+  computed after the candidate, one head at a time in ring order, with the
+  values that the candidate read, so a register write during the check
+  changes no part of it. A check that is cancelled and started again reads
+  the registers again.
 
   Every bound is inclusive. A stage, engine or export bank reserved up to
   cycle F can start its next job in cycle F, and a granule freed in cycle

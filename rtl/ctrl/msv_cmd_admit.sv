@@ -67,6 +67,10 @@ module msv_cmd_admit
   msv_sched_t calc_sched;
   logic calc_flush;
   logic abort;
+  logic [31:0] check_prefetch_allow_q;
+  logic [31:0] check_write_allow_q;
+  logic [31:0] calc_prefetch_allow;
+  logic [31:0] calc_write_allow;
 
   logic check_cur_ok;
   logic check_cur_ok_no_lead;
@@ -198,6 +202,23 @@ module msv_cmd_admit
     end
   end
 
+  // The allowances of a check are read when the candidate's calculation starts, and every
+  // higher head of the same check uses those, so a register write during the check cannot
+  // turn the comparison against the candidate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_prefetch_allow_q <= '0;
+      check_write_allow_q <= '0;
+    end else if (calc_valid && (state_q == ADMIT_IDLE)) begin
+      check_prefetch_allow_q <= regs_cmd_cfg.prefetch_allow;
+      check_write_allow_q <= regs_cmd_cfg.write_allow;
+    end
+  end
+
+  assign calc_prefetch_allow =
+      (state_q == ADMIT_IDLE) ? regs_cmd_cfg.prefetch_allow : check_prefetch_allow_q;
+  assign calc_write_allow = (state_q == ADMIT_IDLE) ? regs_cmd_cfg.write_allow : check_write_allow_q;
+
   msv_cmd_calc u_calc (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -205,8 +226,8 @@ module msv_cmd_admit
       .admit_calc_valid         (calc_valid),
       .admit_calc_desc          (calc_desc),
       .admit_calc_release       (calc_release),
-      .admit_calc_prefetch_allow(regs_cmd_cfg.prefetch_allow),
-      .admit_calc_write_allow   (regs_cmd_cfg.write_allow),
+      .admit_calc_prefetch_allow(calc_prefetch_allow),
+      .admit_calc_write_allow   (calc_write_allow),
       .calc_admit_valid         (calc_out_valid),
       .calc_admit_sched         (calc_sched)
   );
