@@ -52,7 +52,7 @@ Missed targets
      - ``make synth-join UNIT=msv_dc_slice``
    * - CI time
      - about 30 minutes
-     - 3,623 s (60 minutes) on this machine, with two synthesis runs beside it
+     - 4,274 s (71 minutes) on this machine, 3,623 s the round before
      - ``.ci/run``
 
 The latency cap is met. The schedule gives 5,843 cycles at M=64, K=16,
@@ -72,17 +72,16 @@ msv_cmd changes of this round. None of them changes a stage latency, and
 the ``latency`` test of ``make test`` ran on the final RTL, but the full
 count was not repeated.
 
-The last whole run of ``.ci/run`` took 3,623 s (60 minutes), against
-4,217 s for the one before. Lint took 177 s, ``make test`` 2,344 s and
-``make mutants`` 1,102 s, and elab ran beside them in 512 s (3,355 s
-before). Two single-process synthesis runs ran beside it at a lower
-priority. Elab is now split for the K_MAX 32 builds (Verification, section
-Continuous integration) and no process needs more than about 5.3 GB, so
-the length of CI is set by ``make test`` and ``make mutants`` in series.
-Of ``make test``, the default-build D&C unit-test model is the longest
-single build, before its groups can run. The time was cut three times and
-is still twice the aim. The next step would be a lighter default-build
-D&C unit test or mutants that start as soon as their test's build is done.
+The last whole run of ``.ci/run`` (fresh clone, empty HOME, commit
+e7f5477) took 4,274 s (71 minutes), against 3,623 s for the one before.
+Lint took 195 s, ``make test`` 2,663 s and ``make mutants`` 1,416 s, and
+elab ran beside them in 484 s. The run had the machine to itself. It grew
+with this round's tests and with the slower default-build D&C unit-test
+build (1,090 s before its groups can run). The length of CI is set by
+``make test`` and ``make mutants`` in series, and the time was cut three
+times and is still more than twice the aim. The next step would be a
+lighter default-build D&C unit test or mutants that start as soon as their
+test's build is done.
 
 Not built or not run
 --------------------

@@ -1309,3 +1309,28 @@ it at a lower priority.
    * - elab (beside test and mutants)
      - 512 s
      - every build, the K_MAX 32 builds in parts, ``make -j3 elab``
+
+The last whole run, on commit e7f5477 from a fresh clone with an empty
+HOME, took 4,274 s with the machine to itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Notes
+   * - lint
+     - 195 s
+     - five builds, Verilator and slang, and the format check
+   * - test
+     - 2,663 s
+     - 129 entries, all passed (35 default, 22 K_MAX 8, 11 each on K_MAX
+       16, M_MAX 32 and M_MAX 64, 39 unit and model tests), every cover
+       point hit
+   * - mutants
+     - 1,416 s
+     - 31 rows: 30 killed, M18 waived, 36% of the compilations from the
+       cache
+   * - elab (beside test and mutants)
+     - 484 s
+     - every build, the K_MAX 32 builds in parts, ``make -j3 elab``

@@ -119,14 +119,12 @@ The `ci` tier of the top-level regression runs on all five builds against
 the C reference model, with every bound checker, random memory latency,
 backpressure, errors, resets and timebase jumps, four-ring streams posted
 in order within the eight job slots, and exports drained under write
-traffic at their burst-count bound. In the last full run of `.ci/run`
-(`make test`) 127 of 128 entries passed: 35 top-level runs on the default
-build, 21 on K_MAX 8 and 11 each on K_MAX 16, M_MAX 32 and M_MAX 64, and 38
-of the 39 unit and model tests. The one failure, `dma-share-slow`, is a
-listed known issue of the write port under slow write responses. `make
-mutants` killed 30 of the 31 deliberate test bugs and the last is waived as
-equivalent. The whole `.ci/run` took 3,623 s on this machine, over the
-half-hour aim (see the known issues).
+traffic at their burst-count bound. In the last run of `.ci/run` all 129
+entries of `make test` passed: 35 top-level runs on the default build, 22
+on K_MAX 8 and 11 each on K_MAX 16, M_MAX 32 and M_MAX 64, and the 39 unit
+and model tests. `make mutants` killed 30 of the 31 deliberate test bugs
+and the last is waived as equivalent. The whole `.ci/run` took 4,274 s on
+this machine, over the half-hour aim (see the known issues).
 
 The known issues, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
