@@ -84,7 +84,7 @@ not needed.
 | `make synth UNIT=<module>` | ASAP7 synthesis and floorplan timing of one unit (`KEEP=1` keeps its lanes, stores and operators as separate blocks) |
 | `make tb-latency` | the latency count at the requirements' full channel counts, outside CI |
 | `make cmd-formal` | bounded proofs of msv_cmd |
-| `make dma-share` | longest wait of an export burst in the write port against the write response latency |
+| `make dma-share` | write port turns, burst spans and export ends against the drain bound, over the write response latency, inside and beyond the bound's condition |
 | `make tb-lint` | Verible lint of the top-level testbench |
 
 ## Measured results
