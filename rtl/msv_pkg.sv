@@ -129,8 +129,15 @@ package msv_pkg;
     EXPORT_U = 2'd2
   } msv_export_e;
 
-  // Export banks, two of each kind, indexed {kind, bank}
+  // Export banks, two of each kind. msv_cmd and msv_dma index them {kind, bank}, in the abort
+  // mask between them too.
   localparam int unsigned EXPORT_BANKS = 6;
+  localparam int unsigned EXPORT_BANK_W = $clog2(EXPORT_BANKS);
+
+  function automatic logic [EXPORT_BANK_W-1:0] export_bank(input msv_export_e kind,
+                                                           input logic bank);
+    return {kind, bank};
+  endfunction
 
   // Descriptor, 64 bytes in memory, word 0 at the lowest address
   typedef struct packed {

@@ -536,7 +536,7 @@ endtask
 
 task automatic send_abort(msv_export_e kind, bit bank);
   @(negedge clk);
-  exp_abort_banks = msv_dma_pkg::WR_BANKS'(1) << msv_dma_pkg::wr_bank(kind, bank);
+  exp_abort_banks = msv_dma_pkg::WR_BANKS'(1) << export_bank(kind, bank);
   // No read of the bank from the abort cycle on
   xread_forbidden[int'(kind)][bank] = 1;
   @(negedge clk);

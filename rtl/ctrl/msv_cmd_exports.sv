@@ -86,25 +86,22 @@ module msv_cmd_exports
   logic [JOB_SLOTS-1:0] end_rsp;
   logic [JOB_SLOTS-1:0] rsp_after_held;
 
-  function automatic logic [TRACKER_W-1:0] tracker(input msv_export_e kind, input logic bank);
-    return TRACKER_W'({kind, bank});
-  endfunction
-
   // Requests on the producer pulses
   always_comb begin
     pend_set = '0;
     pend_set_slot = '0;
     if (gram_hh_start && jobs_exports_need[gram_hh_job.slot][EXPORT_GRAM]) begin
-      pend_set[tracker(EXPORT_GRAM, jobs_exports_bank[gram_hh_job.slot])] = 1'b1;
-      pend_set_slot[tracker(EXPORT_GRAM, jobs_exports_bank[gram_hh_job.slot])] = gram_hh_job.slot;
+      pend_set[export_bank(EXPORT_GRAM, jobs_exports_bank[gram_hh_job.slot])] = 1'b1;
+      pend_set_slot[export_bank(EXPORT_GRAM, jobs_exports_bank[gram_hh_job.slot])] =
+          gram_hh_job.slot;
     end
     if (back_ub_start && jobs_exports_need[back_ub_job.slot][EXPORT_SV]) begin
-      pend_set[tracker(EXPORT_SV, jobs_exports_bank[back_ub_job.slot])] = 1'b1;
-      pend_set_slot[tracker(EXPORT_SV, jobs_exports_bank[back_ub_job.slot])] = back_ub_job.slot;
+      pend_set[export_bank(EXPORT_SV, jobs_exports_bank[back_ub_job.slot])] = 1'b1;
+      pend_set_slot[export_bank(EXPORT_SV, jobs_exports_bank[back_ub_job.slot])] = back_ub_job.slot;
     end
     if (ub_cmd_done && jobs_exports_need[ub_cmd_job.slot][EXPORT_U]) begin
-      pend_set[tracker(EXPORT_U, jobs_exports_bank[ub_cmd_job.slot])] = 1'b1;
-      pend_set_slot[tracker(EXPORT_U, jobs_exports_bank[ub_cmd_job.slot])] = ub_cmd_job.slot;
+      pend_set[export_bank(EXPORT_U, jobs_exports_bank[ub_cmd_job.slot])] = 1'b1;
+      pend_set_slot[export_bank(EXPORT_U, jobs_exports_bank[ub_cmd_job.slot])] = ub_cmd_job.slot;
     end
   end
 
@@ -116,7 +113,8 @@ module msv_cmd_exports
   always_comb begin
     for (int i = 0; i < TRACKERS; i++) begin
       track_responded[i] = dma_cmd_exp_rsp_valid && (dma_cmd_exp_rsp.slot == track_slot_q[i]) &&
-          (tracker(dma_cmd_exp_rsp.kind, jobs_exports_bank[dma_cmd_exp_rsp.slot]) == TRACKER_W'(i));
+          (export_bank(dma_cmd_exp_rsp.kind, jobs_exports_bank[dma_cmd_exp_rsp.slot]) ==
+          TRACKER_W'(i));
       track_expired[i] = track_q[i] && cycle_ge(time_now, track_end_q[i]) && !track_responded[i];
       track_end_reached[i] = track_expired[i] && !track_late_q[i];
       track_drop[i] = track_expired[i] && pend_q[i] && !(exp_valid_q && (exp_index_q == TRACKER_W'(i)));

@@ -157,7 +157,7 @@ module msv_dma_chk
     end else begin
       for (int k = 0; k < KINDS; k++) begin
         for (int b = 0; b < 2; b++) begin
-          if (exp_abort_banks[wr_bank(msv_export_e'(k), 1'(b))]) bank_released[k][b] <= 1'b1;
+          if (exp_abort_banks[export_bank(msv_export_e'(k), 1'(b))]) bank_released[k][b] <= 1'b1;
         end
       end
       if (exp_accept) begin
@@ -189,7 +189,7 @@ module msv_dma_chk
       (wq_head.bank == dma_xbuf_rd_bank) &&
       (bank_owner[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] == wq_head.entry) &&
       !bank_released[int'(dma_xbuf_rd_kind)][dma_xbuf_rd_bank] &&
-      !exp_abort_banks[wr_bank(
+      !exp_abort_banks[export_bank(
       dma_xbuf_rd_kind, dma_xbuf_rd_bank
   )])
   else
@@ -230,7 +230,7 @@ module msv_dma_chk
       shares_used = shares_used + WR_OUTSTANDING_W'(bank_inflight[b]);
       bank_entries[b] = '0;
       for (int e = 0; e < EXP_ENTRIES; e++) begin
-        if (entry_valid[e] && (wr_bank(entry_kind[e], entry_bank[e]) == WR_BANK_W'(b))) begin
+        if (entry_valid[e] && (export_bank(entry_kind[e], entry_bank[e]) == WR_BANK_W'(b))) begin
           bank_entries[b] = bank_entries[b] + entry_inflight[e];
         end
       end

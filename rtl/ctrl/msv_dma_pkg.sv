@@ -22,8 +22,8 @@ package msv_dma_pkg;
   // Write bursts outstanding, as shares of the response tracker. Each export bank may hold five
   // and the records two, so a bank never waits for a tracker entry that another bank holds.
   // Responses still come back in issue order over all banks.
-  localparam int unsigned WR_BANKS = 6;
-  localparam int unsigned WR_BANK_W = 3;
+  localparam int unsigned WR_BANKS = EXPORT_BANKS;
+  localparam int unsigned WR_BANK_W = EXPORT_BANK_W;
   localparam int unsigned WR_BANK_SHARE = 5;
   localparam int unsigned WR_RECORD_SHARE = 2;
   localparam int unsigned WR_SHARE_W = $clog2(WR_BANK_SHARE + 1);
@@ -72,11 +72,6 @@ package msv_dma_pkg;
     logic [CHBUF_ROW_W-1:0] row;
     logic [ROW_PART_W-1:0] part;
   } msv_dma_rinfo_t;
-
-  // Tracker share of an export bank
-  function automatic logic [WR_BANK_W-1:0] wr_bank(input msv_export_e kind, input logic bank);
-    return {kind, bank};
-  endfunction
 
   // Low bytes of a beat enabled
   function automatic logic [AXI_STRB_W-1:0] strb_low(input logic [BYTES_W-1:0] bytes);

@@ -229,7 +229,7 @@ module msv_dma_wsched
 
     assign entry_burst_beats[e] = BURST_BEATS_W'(beats);
     assign entry_seg_end[e] = (beats == entry[e].seg_left);
-    assign share_bank = wr_bank(entry[e].kind, entry[e].bank);
+    assign share_bank = export_bank(entry[e].kind, entry[e].bank);
     assign entry_abort_hit[e] = exp_abort_banks[share_bank] && entry_valid[e] && !entry_aborted[e];
     assign bank_free = bank_room[share_bank];
     assign req[e] = entry_valid[e] && !entry_issued[e] && !entry_aborted[e] &&
@@ -293,8 +293,10 @@ module msv_dma_wsched
   end
 
   // Tracker shares, counted from the grant to the write response of each burst
-  assign grant_bank = wr_bank(wsched_wr_burst.kind, wsched_wr_burst.bank);
-  assign done_bank  = wr_bank(entry[wr_wsched_done_entry].kind, entry[wr_wsched_done_entry].bank);
+  assign grant_bank = export_bank(wsched_wr_burst.kind, wsched_wr_burst.bank);
+  assign done_bank = export_bank(
+      entry[wr_wsched_done_entry].kind, entry[wr_wsched_done_entry].bank
+  );
 
   for (genvar b = 0; b < WR_BANKS; b++) begin : g_share
     logic bank_up;
