@@ -124,4 +124,6 @@ clean:
 	rm -rf build
 
 -include dv/*/rules.mk
+-include formal/rules.mk
 -include syn/rules.mk
+-include syn/pnr.mk
