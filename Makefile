@@ -32,7 +32,7 @@ help:
 	@echo "make lint    Verilator -Wall and slang on every shipped build"
 	@echo "make elab    Yosys elaboration checks (latches, loops, drivers)"
 	@echo "make test    unit, model and top-level regression, the ci tier of the top-level runs"
-	@echo "make test-full   the same with both tiers of the top-level runs"
+	@echo "make test-full   the same with the full tier of the unit and top-level lists"
 	@echo "make synth UNIT=<module>   ASAP7 synthesis of one unit"
 	@echo "make mutants run the mutant table against its tests"
 
@@ -59,66 +59,44 @@ lint-format:
 	done; exit $$status
 
 # Elaboration
-# read_slang flattens the whole design into one module, so each check below sees the nets
-# between modules. Elaborated that way a K_MAX 32 build needs 12 to 13 GB, so those builds
-# are split into parts: each unit of ELAB_UNITS is elaborated as its own top, once however
-# often it is instantiated, and its parent (ELAB_STUBS_<parent>) sees it as a stub written
-# by dv/elab/stub_units.py. A stub reads every input and drives every output from a flop,
-# and an output that the unit's own part found reachable from inputs through logic alone
-# also takes those inputs without a flop, so the parent still finds an undriven or multiply
-# driven net and a loop through the unit (doc/verification.rst, section Continuous
-# integration). A unit's part therefore runs before its parent's. The largest process is
-# the whole K_MAX 16 build at about 5.3 GB and a K_MAX 32 top part needs 3.4 GB, so no target
-# takes a lock and make -j3 elab stays near 12 GB.
-ELAB_BUILDS := default k8 k16 m32 m64
-ELAB_FLAT_BUILDS := k8 k16
-ELAB_SPLIT_BUILDS := $(filter-out $(ELAB_FLAT_BUILDS),$(ELAB_BUILDS))
-ELAB_UNITS := msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops msv_dc_engine
-ELAB_STUBS_msv_top := msv_dc_engine
-ELAB_STUBS_msv_dc_engine := msv_dcvec_lane msv_dcsec_lane msv_dc_lane_ops
-ELAB_CHECKS = hierarchy -check -top $(1); proc; opt_clean; check -assert; \
+# read_slang flattens a design into one module. The K_MAX 8 and 16 builds are elaborated
+# that way, so their checks see the nets and loops between units. A whole K_MAX 32 build
+# needs 13 GB flattened, so those builds are checked module by module instead: each module
+# without parameters is elaborated once as its own top, its parents see it as a blackbox of
+# its own header, and a module with parameters is elaborated inside each parent. A loop
+# through a blackbox is not seen there, and the flattened builds of the same structure find
+# it (doc/verification.rst, section Elaboration).
+ELAB_FLAT_BUILDS := k16 k8
+ELAB_MODULE_BUILDS := default m32 m64
+ELAB_CHECKS := proc; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
-comma := ,
-empty :=
-space := $(empty) $(empty)
 
-elab: $(addprefix elab-,$(ELAB_BUILDS))
+elab: $(addprefix elab-,$(ELAB_FLAT_BUILDS) $(ELAB_MODULE_BUILDS))
 
 $(addprefix elab-,$(ELAB_FLAT_BUILDS)): elab-%: FORCE
 	@mkdir -p build/elab
 	$(YOSYS) -q -l build/elab/$*.log \
-	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; $(call ELAB_CHECKS,msv_top)"
+	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; hierarchy -check -top msv_top; $(ELAB_CHECKS)"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
-# One part of a split build, named elab-<build>/<top>
-define ELAB_PART_RULE
-elab-$(1)/$(2): $(addprefix elab-$(1)/,$(ELAB_STUBS_$(2))) FORCE
-	@mkdir -p build/elab/$(1)
-	python3 dv/elab/stub_units.py --list rtl/builds/msv_$(1).f --top $(2) --out build/elab/$(1)/$(2).f \
-	  --arcs build/elab/$(1) --stub=$(subst $(space),$(comma),$(ELAB_STUBS_$(2)))
-	$(YOSYS) -q -l build/elab/$(1)/$(2).log -p "read_slang -f build/elab/$(1)/$(2).f --top $(2); \
-	  $$(call ELAB_CHECKS,$(2))$(if $(filter $(2),$(ELAB_UNITS)),; script build/elab/$(1)/$(2)_arcs.ys)"
-endef
-
-define ELAB_SPLIT_RULES
-elab-$(1): $(addprefix elab-$(1)/,msv_top $(ELAB_UNITS))
-	@echo "elab $(1): no latch, loop, undriven or multiply driven net"
-$(foreach part,msv_top $(ELAB_UNITS),$(eval $(call ELAB_PART_RULE,$(1),$(part))))
-endef
-$(foreach build,$(ELAB_SPLIT_BUILDS),$(eval $(call ELAB_SPLIT_RULES,$(build))))
+$(addprefix elab-,$(ELAB_MODULE_BUILDS)): elab-%: FORCE
+	@mkdir -p build/elab/$*
+	python3 dv/elab/module_script.py rtl/builds/msv_$*.f msv_top build/elab/$* > build/elab/$*.ys
+	$(YOSYS) -q -l build/elab/$*.log -s build/elab/$*.ys
+	@echo "elab $*: $$(grep -o 'elaborated [0-9]* modules' build/elab/$*.log | tail -1), no latch, loop or bad driver"
 
 # Tests
 test:
-	python3 dv/regress.py
+	python3 dv/regress.py $(REGRESS_FLAGS)
 
 test-full:
-	python3 dv/regress.py --tier full
+	python3 dv/regress.py --tier full $(REGRESS_FLAGS)
 
 test-quick:
-	python3 dv/regress.py --quick
+	python3 dv/regress.py --quick $(REGRESS_FLAGS)
 
 mutants:
-	python3 dv/mutants/run_mutants.py
+	python3 dv/mutants/run_mutants.py $(MUTANTS_FLAGS)
 
 clean:
 	rm -rf build

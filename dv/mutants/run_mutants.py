@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -19,6 +20,7 @@ WORK = os.path.join(ROOT, "build", "mutants")
 COMPILE_FAIL = re.compile(r"Exiting due to \d+ error|: error: ")
 RAN = re.compile(r"S i m u l a t i o n|%Fatal|%Error: [^ ]+: Verilog|Verilog \$stop|Verilog \$finish|Assertion failed|passed, \d+ failed")
 SUMMARY = re.compile(r"(\d+) passed, (\d+) failed")
+RUNNING = None
 
 
 def read_table():
@@ -89,7 +91,7 @@ def read_reasons(name):
 
 def test_command(name):
     """The regression entry of that name, or else every entry named name-<group>, in order."""
-    entries = read_list(os.path.join(ROOT, "dv", "regress.list"))
+    entries = [(entry, command) for entry, command, _ in read_list(os.path.join(ROOT, "dv", "regress.list"))]
     for entry, command in entries:
         if entry == name:
             return command
@@ -104,10 +106,27 @@ SHARED_PRODUCTS = ("build/fpu/vectors", "build/dc/libdcref.so", "build/dc/libdct
                    "build/model/libmsv_model.so")
 
 
-def run_row(row, timeout):
-    start = time.time()
-    state, output = apply_and_run(row, timeout)
-    return row, state, output, time.time() - start
+def wait_for_regression(row):
+    """Waits until the regression running beside has run the row's catching test or ended.
+
+    The unmutated test then has filled the compiler cache, so the copy compiles only what
+    its planted line changes."""
+    done = os.path.join(ROOT, "build", "regress", "done")
+    names = [entry for entry, _, _ in read_list(os.path.join(ROOT, "dv", "regress.list"))
+             if entry == row["test"] or entry.startswith(row["test"] + "-")]
+    while not os.path.exists(os.path.join(done, "all")):
+        if all(os.path.exists(os.path.join(done, name)) for name in names):
+            return
+        time.sleep(10)
+
+
+def run_row(row, timeout, after_regression=False):
+    if after_regression:
+        wait_for_regression(row)
+    with RUNNING:
+        start = time.time()
+        state, output = apply_and_run(row, timeout)
+        return row, state, output, time.time() - start
 
 
 def apply_and_run(row, timeout):
@@ -139,7 +158,8 @@ def apply_and_run(row, timeout):
     open(target, "w").write("\n".join(lines))
     # Every copy compiles through the cache of the tree it was taken from, with paths hashed
     # relative to that tree, so only the C++ that the planted line changes is compiled again
-    environment = dict(os.environ, CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), CCACHE_BASEDIR=ROOT)
+    environment = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(ROOT, "build", "ccache")),
+                       CCACHE_BASEDIR=ROOT)
     try:
         result = subprocess.run(test_command(row["test"]), shell=True, cwd=copy, timeout=timeout, env=environment,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
@@ -164,6 +184,8 @@ def main():
     parser.add_argument("--tests", default="", help="comma-separated catching tests to run, all by default")
     parser.add_argument("--ids", default="", help="comma-separated row ids to run, all by default")
     parser.add_argument("--where", action="store_true", help="print the line each row plants and run nothing")
+    parser.add_argument("--after-regression", action="store_true",
+                        help="start each row once dv/regress.py, running beside, has run its catching test")
     args = parser.parse_args()
     os.makedirs(WORK, exist_ok=True)
     rows = [row for row in read_table() if row["test"] != "-"]
@@ -190,8 +212,11 @@ def main():
     known = read_reasons("known_survivors.txt")
     failing = []
     print("%d rows, %d at a time, logs in %s" % (len(rows), args.jobs, os.path.relpath(WORK, ROOT)), flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, args.timeout) for row in rows]
+    # Rows that wait for the regression hold no slot while they wait
+    global RUNNING
+    RUNNING = threading.Semaphore(args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows) or 1) as pool:
+        futures = [pool.submit(run_row, row, args.timeout, args.after_regression) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, state, _, seconds = future.result()
             verdict = "KILLED"
