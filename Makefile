@@ -70,17 +70,22 @@ ELAB_FLAT_BUILDS := k16 k8
 ELAB_MODULE_BUILDS := default m32 m64
 ELAB_CHECKS := proc; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+# read_slang gives a variable that nothing assigns its initial value, x, so check sees a
+# constant there and not an undriven net. slang's own analysis reports such a variable.
+ELAB_UNASSIGNED = $(SLANG) -q --top msv_top -f rtl/builds/msv_$*.f -Werror=unassigned-variable
 
 elab: $(addprefix elab-,$(ELAB_FLAT_BUILDS) $(ELAB_MODULE_BUILDS))
 
 $(addprefix elab-,$(ELAB_FLAT_BUILDS)): elab-%: FORCE
 	@mkdir -p build/elab
+	$(ELAB_UNASSIGNED)
 	$(YOSYS) -q -l build/elab/$*.log \
 	  -p "read_slang -f rtl/builds/msv_$*.f --top msv_top; hierarchy -check -top msv_top; $(ELAB_CHECKS)"
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 
 $(addprefix elab-,$(ELAB_MODULE_BUILDS)): elab-%: FORCE
 	@mkdir -p build/elab/$*
+	$(ELAB_UNASSIGNED)
 	python3 dv/elab/module_script.py rtl/builds/msv_$*.f msv_top build/elab/$* > build/elab/$*.ys
 	$(YOSYS) -q -l build/elab/$*.log -s build/elab/$*.ys
 	@echo "elab $*: $$(grep -o 'elaborated [0-9]* modules' build/elab/$*.log | tail -1), no latch, loop or bad driver"

@@ -777,35 +777,146 @@ below.
 Continuous integration
 ----------------------
 
-``.ci/run`` checks that every tool is on the path, installs ccache with
-apt-get when it is missing and the Python packages with pip, and then runs
-four make targets, printing the time of each. Lint runs first. Elab then
-starts in the background and runs beside test and, once test is done,
-beside mutants, three Yosys processes at a time.
-Every target must pass, and a check that cannot run fails its target.
+``.ci/run`` installs what it uses, checks that every tool is on the path,
+and then runs six make targets side by side. ``make test`` runs in the
+foreground. Lint and then elab run in one background job, formal runs in
+another, and ``make mutants`` runs in a third, where each row waits until
+the regression has run its catching test. ``make coverage`` merges the
+coverage data once ``make test`` is done. Each step prints its time, the
+logs of the background steps follow at the end, and the last line is the
+``N passed, M failed`` line of ``make test``. Every target must pass, and
+a target that cannot run, a missing rule included, fails the run.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Command
+     - Runs
      - What runs
    * - lint
-     - ``make -j5 lint``
+     - ``make -j2 lint``
+     - from the start, beside test
      - Verilator ``-Wall`` and slang on the five shipped builds, and
        ``verible-verilog-format --verify`` on every file under ``rtl/``
-       (a failure names the file)
    * - elab
-     - ``make -j3 elab``
-     - Yosys on the five shipped builds, K_MAX 8 and 16 whole and the
-       K_MAX 32 builds in parts (section Elaboration)
+     - ``make elab``
+     - after lint, beside test
+     - slang and Yosys on the five shipped builds (section Elaboration)
+   * - formal
+     - ``make formal``
+     - from the start, beside test
+     - the SymbiYosys proofs
    * - test
      - ``make test``
-     - Every unit test of ``dv/regress.list`` and every ``ci`` line of
+     - from the start
+     - every ``ci`` entry of ``dv/regress.list`` and every ``ci`` line of
        ``dv/tb/regression.list``
    * - mutants
      - ``make mutants``
-     - Every row of ``dv/mutants/mutants.tsv`` against its catching test
+     - from the start, each row after its catching test
+     - every row of ``dv/mutants/mutants.tsv`` against its catching test,
+       three at a time
+   * - coverage
+     - ``make coverage``
+     - after test
+     - merges the coverage data of the builds of ``make test`` and fails
+       under 90% per unit
+
+``.ci/run`` installs ccache, make, g++, util-linux and coreutils with
+apt-get where a command of theirs is missing, and NumPy and softfloatpy
+with pip. Verilator, slang, Yosys, SymbiYosys with its solvers and
+Verible are expected on the machine, and a missing one stops the run.
+Nothing is read from HOME.
+
+Scheduling
+~~~~~~~~~~
+
+``dv/regress.py`` treats the builds and tests as one set of jobs.
+``dv/regress_builds.list`` holds the shared builds (the model library,
+the D&C unit-test objects and the D&C unit-test models), one top-level
+testbench build is added for each build that a selected run needs, and a
+line ``<name> [full] [after <build>]: <command>`` of ``dv/regress.list``
+names the build it waits for. Every job waits for the model library. A
+test starts as soon as its own build is done, so the top-level runs of
+K_MAX 8 start while the default testbench is still compiling.
+
+Among the jobs that are ready, the longest starts first. Its length is
+its CPU time in the last run on the same tree
+(``build/regress/times.txt``), or else a guess from a short table in
+``dv/regress.py``. A build counts as long as itself and its longest test,
+and a test that mutant rows wait for counts 300 s per row, so that the
+rows can start early. Each job also has a peak memory from a table in the
+script (5 GB for the default-build D&C model, 2.5 GB for the default
+testbench, 2 GB for the other testbenches, 0.3 GB for a top-level run),
+and the running jobs hold at most ``--memory`` GB together (10 by default,
+7 in CI), with one job always allowed to run. ``--jobs`` sets how many run
+at once (the number of cores by default). Each line of the output gives a
+job's wall-clock and CPU time.
+
+The jobs beside the regression in CI hold at most this much memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Largest process or sum
+   * - test
+     - 7 GB by the script's table
+   * - mutants, three rows
+     - about 2 GB a row that rebuilds the K_MAX 8 D&C model, less for
+       the others
+   * - lint, then elab
+     - 6 GB for two Verilator lints of a K_MAX 32 build, then 5.3 GB
+       for the flattened K_MAX 16 elaboration
+   * - formal
+     - not measured here (the proofs are of msv_cmd at K_MAX 4)
+
+The sum is about 18 GB at worst, and lower in practice, because the lint
+peaks in the first minutes, when the mutant rows are still waiting for
+their tests.
+
+Decisions
+~~~~~~~~~
+
+The aim is half an hour on eight cores and 23 GB, and a run must end well
+inside 45 minutes, because a CI machine may have fewer cores and a run
+past two hours does not land. The last run before the changes below took
+4,274 s, set by ``make test`` and ``make mutants`` one after the other.
+These choices were made to bring it down:
+
+* Lint no longer runs before everything else. It runs beside the
+  regression with two jobs, and elab follows it in the same background
+  job, one Yosys process at a time. Neither is on the critical path, and
+  a lint failure still fails the run.
+* The tests start as soon as their own build is done, not after every
+  build. Before, the top-level runs waited 1,090 s for the default-build
+  D&C model although their own testbenches were built long before.
+* The mutant rows run beside the regression, three at a time, and each
+  row starts once the regression has run its catching test
+  (``run_mutants.py --after-regression``), so the copy compiles only what
+  its planted line changes.
+* The default-build D&C groups are in the ``full`` tier, and the K_MAX 8
+  groups stay in CI. With the tests started per build, the default D&C
+  model (1,090 s to build in the last CI run, 4 GB in Verilator) and its
+  longest group (``deflate``, 312 s of CPU) made the longest chain of the
+  run, and the model and its seven groups cost about 3,000 s of CPU, more
+  than any other entry. The K_MAX 8 groups run the same RTL through every
+  merge level and tree step of a smaller tree, word by word, and the
+  default-build top-level runs (``large_k``, ``large_then_small_k32``, the
+  random draws) exercise the D&C stage at K = 32 through σ, V and U. What
+  CI no longer checks is Λ and Q_D word by word at K = 32 and the stage's
+  finish cycle there, which ``make test-full`` still checks. There is no
+  K_MAX 16 D&C unit-test build to put in CI instead.
+* Fewer ``ci`` runs on the K_MAX 32 builds, whose testbenches each take 10
+  to 20 minutes of a job to build (section What runs outside CI).
+* Every testbench builds with two compile jobs (``TB_CXX_JOBS=2``), so
+  that several builds fit beside each other in memory.
+* The mutant table keeps its catching tests. Every row already runs a
+  K_MAX 8 unit test or a test without builds (``cmd``, ``fpu``,
+  ``chan-ubuild``), except M18, which is waived as equivalent and so
+  cannot be moved to a narrower test that kills it. It still runs
+  ``back`` on all three builds.
 
 The top-level regression list has one run a line, ``<tier> <build>
 <test> <seed> [+plusargs]``. A run is named ``tb/<build>/<test>/<seed>``,
@@ -817,43 +928,70 @@ What runs outside CI
 
 The ``ci`` tier of ``dv/tb/regression.list`` is what CI runs, and the
 ``full`` tier holds the runs that CI leaves out. Every build keeps runs in
-CI. On K_MAX 16, M_MAX 32 and M_MAX 64 these are four random draws,
-``corners`` and ``u_int16`` seed 1, and the register, reset, parameter
-error, busy release and late input tests. K_MAX 8 adds ``mixed_iters``,
-``overrun_u``, ``bus_error_rings``, ``error_same_cycle`` and the drain bound
-tests (``drain_sv_t7``, ``drain_sv_t3``, ``drain_gram_4k``, ``drain_jump``,
-``overrun_deadline`` and ``write_allow_change``). The default
-build runs 28 directed tests, four random draws and seed 1 of ``corners``,
-``u_int16`` and ``mixed_iters``.
+CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``ci`` runs
+     - Kept in CI
+   * - default
+     - 29
+     - every directed test but the second seed of ``single`` and the
+       reset, busy release and late input tests, two random draws
+       (seed 1, and seed 12 with resets and one ring), and seed 1 of
+       ``corners``, ``u_int16`` and ``mixed_iters``
+   * - K_MAX 8
+     - 22
+     - four random draws, ``corners``, ``u_int16`` and ``mixed_iters``
+       seed 1, the register, reset, parameter error, busy release and
+       late input tests, ``overrun_u``, ``bus_error_rings``,
+       ``error_same_cycle``, the drain bound tests and ``export_padding``
+   * - K_MAX 16
+     - 11
+     - four random draws, ``corners`` and ``u_int16`` seed 1, and the
+       register, reset, parameter error, busy release and late input
+       tests
+   * - M_MAX 32, M_MAX 64
+     - 6 each
+     - two random draws (seed 1, and seed 12 with resets and one ring),
+       ``corners`` and ``u_int16`` seed 1, and the register and parameter
+       error tests
+
+The default build keeps its directed tests because they hit most of the
+cover points of the test plan, and many of those points are hit by one
+test alone in the default-build logs (the outcome and flag points of
+``bus_errors``, ``timebase_jump`` and ``slow_writes``, the output masks of
+``out_masks``, the channel kinds of ``degenerate``, ``k_5_to_8`` of
+``large_k``). They also take 2 to 71 s of CPU each, far less than a
+random draw. The runs moved to ``full`` on this build repeat what
+another ``ci`` run of the same build or the K_MAX 8 build already checks:
+``single`` seed 2 (seed 1 stays), the reset, busy release and late input
+tests (in CI on K_MAX 8 and 16, and resets under traffic stay in random
+seed 12), and random seeds 2 and 11 (seeds 1 and 12 stay, with the same
+plusargs between them).
+
+On M_MAX 32 and 64 the runs kept are those that depend on M_MAX: random
+draws and corners over the build's own range of M, the U export in int16,
+the capability registers and the parameter check against M_MAX. The
+reset, busy release and late input tests do not depend on M_MAX and stay
+in CI on K_MAX 8 and 16. The K_MAX 8 and 16 builds keep every ``ci`` run.
+Their testbenches are cheaper to build (311 s of CPU at K_MAX 8 against
+569 s for the default build), and K_MAX 8 carries most of the directed
+control tests.
+
 The ``full`` tier holds the other random seeds (24 jobs each), seeds 2 to
 4 of ``corners`` and ``u_int16``, the rest of the directed tests on the
 four smaller builds, the error, stall and overrun tests on the default
-build, and the ``drain_*`` shapes on the K_MAX 16 build.
+build, and the ``drain_*`` shapes on the K_MAX 16 build. In
+``dv/regress.list`` the ``full`` tier holds the seven default-build D&C
+groups (section Decisions).
 
 ``make test-full`` runs every unit test and both tiers of the top-level
 list, which is everything that CI runs and everything that it leaves out.
 ``make tb-regress`` runs both tiers of the top-level list alone, and
 ``make tb-test BUILD=<build>`` those of one build.
-
-Every unit test stays in CI, the default-build D&C groups included. Those
-groups check Λ and Q_D word by word, the finish cycle of the stage, and
-that every level and tree step rotated at K = 32. The top-level tests see
-Λ and Q_D only through σ, V and U, and check neither of the other two, so
-the groups stay in CI even though their build is the longest of the
-regression.
-
-``dv/regress.py`` first builds the model library, and then the D&C
-unit-test model beside the testbenches of the builds that the selected runs
-need, which build two at a time with ``TB_CXX_JOBS`` compile jobs each. The largest
-compile process of the default testbench peaked at 0.85 GB, so two
-builds of four jobs stay below 7 GB. The tests start when every build is
-done, eight at a time, because a unit test may compile a large model of
-its own (the default-build D&C testbench needs about 4 GB to verilate and
-2.5 GB per compile job). A testbench
-that fails to build fails its runs without starting them, so that make
-does not try the build again for every run. The DMA, Householder and back
-unit tests are one entry per build (``dma-k8``, ``hh-k16``, ``back-k32``
-and so on), so their builds run side by side.
 
 Compiler cache
 ~~~~~~~~~~~~~~
@@ -877,12 +1015,18 @@ Mutant runner
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
 copy of the tree and runs the row's catching test there, four rows at a
-time. The catching test is an entry of ``dv/regress.list``, or a prefix
+time by default. The catching test is an entry of ``dv/regress.list``, or a prefix
 that selects every entry named ``<prefix>-<group>`` in turn. A row names
 the one build or group that kills it wherever one does, and that test runs
 in full. A row is killed when its test exits with an error or reports a
 failed check, and the testbench's own cycle watchdog counts. A build error
 is no kill, and neither is the runner's wall-clock time-out (1,800 s).
+
+With ``--after-regression`` (as in CI) each row first waits until
+``dv/regress.py``, running beside it, has finished the row's catching
+test, or every entry named ``<test>-<group>``, or has ended. The
+regression marks each finished entry in ``build/regress/done``. A row
+that waits holds none of the runner's slots.
 
 A row names its line by number and by its old text. When the line at that
 number no longer holds the text, because lines were added or removed above
@@ -912,54 +1056,41 @@ Elaboration
 Yosys reads a build with ``read_slang``, runs ``proc`` and ``check
 -assert``, and fails on any latch cell. ``check`` reports a combinational
 loop, a net with more than one driver and a net that is read but never
-driven. ``read_slang`` flattens the design into a single module by itself
-(the logs of the whole K_MAX 8, 16 and default builds list the one
-module msv_top), so whatever it elaborates in one process is checked
-across module boundaries. The K_MAX 8 and 16 builds are
-elaborated whole in this way.
+driven. ``read_slang`` flattens a design into one module by itself, so
+whatever it elaborates as one top is checked across module boundaries.
+The K_MAX 8 and 16 builds are elaborated whole in this way (2.7 and 5.3 GB).
 
-Elaborated whole, a K_MAX 32 build needs 12 to 13 GB, because the two D&C
-engines each carry 32 copies of three lane modules. The default, m32 and
-m64 builds are therefore split into parts, which run as separate processes.
-The units in ``ELAB_UNITS`` in the Makefile (``msv_dcvec_lane``,
-``msv_dcsec_lane``, ``msv_dc_lane_ops`` and ``msv_dc_engine``) are each
-elaborated as their own top with the defines of the build, and so only
-once however many instances there are. Each parent sees its units as stubs
-(``ELAB_STUBS_<parent>``): ``msv_dc_engine`` sees its three lane modules,
-and ``msv_top`` sees the two engines. Everything else (Gram, Householder,
-back transformation, U builder, control, DMA and the rest of msv_dc) is
-flattened in the ``msv_top`` part as before.
+A whole K_MAX 32 build needs 12 to 13 GB flattened, because the two D&C
+engines each carry 32 copies of three lane modules, and ``read_slang
+--keep-hierarchy`` does not help, since it makes one module per instance
+(a run of it on the default build had checked 3,766 modules after 11
+minutes of CPU, 994 of them copies of ``msv_fp_add``). The default, m32
+and m64 builds are therefore checked module by module.
+``dv/elab/module_script.py`` reads the build's file list, finds every
+module that ``msv_top`` reaches, and writes a Yosys script that elaborates
+each module without parameters once, as its own top, bottom up. Its
+children appear to it as their own headers marked ``(* blackbox *)``, so
+``check`` still sees their port directions, and a child's output meeting
+a second driver or a child's input that nothing drives is found in the
+parent. A module with parameters (the RAM wrappers, ``msv_dma_fifo``,
+``msv_back_lane`` and a few more) is elaborated inside each parent with the
+values of that instance. Each build checks 60 modules in about 25 s of CPU
+and 0.25 GB.
 
-``dv/elab/stub_units.py`` writes the file list of a part and its stubs. A
-stub keeps the header of the unit and replaces the body by one parity bit
-of all inputs, from which a flop drives every output. So every input of the
-unit is read and every output has exactly one driver, and the parent still
-finds an undriven input or an output that meets a second driver. The
-script stops on a unit with parameters, because its own part would check
-one parameter set only, and on a port it cannot read.
+A loop that runs through a blackbox is not seen this way, because a
+blackbox has no paths from its inputs to its outputs. The K_MAX 8 and 16
+builds contain exactly the same modules and differ only in the number of
+lanes and the widths, so we let their flattened elaboration find loops
+across units. A loop between units that exists at K_MAX 32 only would be
+missed. The one condition on K_MAX or M_MAX in the RTL (a search for
+``if`` on either) shapes the sort network inside ``msv_back_sort``, which
+is checked whole at K_MAX 32.
 
-To keep the loop check, each unit's own part also writes its arcs
-(``build/elab/<build>/<unit>.arcs``): for every output, the inputs that
-reach it through logic alone. Yosys walks the input cone of the output
-and enters a flop only through its asynchronous ports, as ``check`` does,
-and the script stops on a clocked memory read, which the units do not
-have. The stub then drives such an output from the parity of those inputs
-as well as from its flop. A unit's part therefore runs before its
-parent's, so ``msv_top`` waits for the engine and the engine for its lanes.
-At K_MAX 8 the arcs are these, for example: the lane request ``ops_req``
-of both lane modules depends on ``ops_res`` and the lane's control inputs
-in the same cycle, ``msv_dc_lane_ops`` has no arcs at all, and the T read
-request of ``msv_dc_engine`` follows ``start`` and ``start_job``.
-
-The arcs work at the width of whole ports (every bit of the output depends
-on every bit of each input in its list) and the cone is walked wire by
-wire, so they can only add paths to those that ``check`` follows in a
-whole build. A loop through a unit is therefore still reported (one was
-planted through a stub to see it, below), but a loop reported through a
-stub need not exist bit for bit, and the whole K_MAX 8 and 16 builds are
-where such a report would be looked at first. A unit checked as its own top is held to a little more than before,
-since ``opt_clean`` can no longer remove logic whose outputs the parent
-leaves unread, and every input of a stub counts as read.
+``read_slang`` gives a variable that nothing assigns its initial value, x,
+so ``check`` sees a constant there and not an undriven net. Every elab
+target therefore first runs slang's own analysis on the whole build with
+``-Werror=unassigned-variable``. An undriven ``wire`` is left to
+``check``.
 
 .. list-table::
    :header-rows: 1
@@ -967,137 +1098,55 @@ leaves unread, and every input of a stub counts as read.
    * - Make target
      - What runs
    * - ``make elab-k8``, ``make elab-k16``
-     - the whole build in one process
-   * - ``make elab-<build>/<top>``
-     - one part of a split build, for example ``elab-default/msv_top``
-   * - ``make elab-<build>``
-     - every part of a split build, side by side under ``make -j``
+     - slang analysis, then the whole build in one Yosys process
+   * - ``make elab-default``, ``make elab-m32``, ``make elab-m64``
+     - slang analysis, then each module once in one Yosys process
+   * - ``make elab``
+     - all five, one after another
 
 Planted faults
 ^^^^^^^^^^^^^^
 
-The faults below were planted in four copies of the RTL, never committed,
-to see that the split elaboration of the default build still catches
-them. Each copy was checked with ``make -k -j3`` on the parts that hold
-its faults. A part stops at the first check that fails, and a parent does
-not run when a part below it fails, so faults were put in separate copies
-wherever one could hide another.
+The faults below were planted in six scratch copies of the tree outside
+the repository, never committed, one fault a copy, and each copy was run
+with the make target named.
 
 .. list-table::
    :header-rows: 1
 
    * - Copy
      - Fault
-     - Part and result
-   * - 1
-     - multiply driven net: ``dc_back_start`` in ``msv_top`` made a
-       ``wire`` with a second ``assign`` from ``hh_dc_start``
-     - ``msv_top``, ``check`` reports one net with two drivers (the flop
-       behind ``hh_dc_start`` and the OR of the two engine done bits in
-       msv_dc)
-   * - 2
+     - Target and result
+   * - A
      - latch: the ``p_q`` flop of ``msv_hh_lane`` written as
        ``always_latch``
-     - ``msv_top``, the latch select fails on 2,048 latch cells (64 bits
-       in each of the 32 lanes)
-   * - 3
-     - loop through a stub: msv_dc ORs the T read request
-       ``engine_t_valid`` of each engine into that engine's ``start``
-     - ``msv_top``, ``check`` reports two loops (one per engine) through
-       the arc from ``start`` to ``t_rd_valid`` of the engine stub
-   * - 4
-     - default of ``div_op`` removed from the request ``always_comb`` of
-       ``msv_dcvec_lane``
-     - ``msv_dcvec_lane``, ``check`` reports 396 loops through ``div_op``
-   * - 4
-     - the datapath flops of ``msv_dcsec_lane`` written as
-       ``always_latch``
-     - ``msv_dcsec_lane``, ``check`` reports 67 loops
-
-Note that ``read_slang`` does not turn a variable that keeps its value in
-``always_comb`` into a latch cell. It feeds the old value back through a
-multiplexer, so ``check`` reports a loop and the part fails before the
-latch select runs. An ``always_latch`` whose assignments are not all
-conditional goes the same way, and slang warns that no latch was inferred.
-
-Measurements
-^^^^^^^^^^^^
-
-The figures below were taken on the shared machine at a load average of 23
-to 40 on eight cores, with other builds holding most of the memory, so
-the wall-clock times are up to four times the CPU times and far longer
-than in CI. Peak memory is the largest resident set of one process. The
-parts are those of one ``make -j3 elab`` run, in which the other builds ran
-beside them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target
-     - What was measured
-     - Wall clock
-     - CPU (user + system)
-     - Peak memory
-   * - ``make elab-default`` before the split
-     - last whole CI run
-     - 958 s
-     - not recorded
-     - 13.0 GB
-   * - ``make elab-default`` before the split
-     - again here, stopped by the kernel in ``proc`` when the machine ran
-       out of memory
-     - 827 s (709 s in ``read_slang``)
-     - 250 s up to then
-     - 6.4 GB up to then
-   * - ``make elab-default/msv_top``
-     - with the D&C engines as stubs
-     - 314 s
-     - 161 s
-     - 3.4 GB
-   * - ``make elab-default/msv_dc_engine``
-     - with the three lane modules as stubs
-     - 80 s
-     - 36 s
-     - 0.70 GB
-   * - ``make elab-default/msv_dcvec_lane``, ``msv_dcsec_lane``,
-       ``msv_dc_lane_ops``
-     - one lane each
-     - 2 to 12 s
-     - 1 to 5 s
-     - 0.06 to 0.12 GB
-   * - ``make elab-k16``
-     - the whole build
-     - 491 s
-     - 263 s
-     - 5.3 GB
-   * - ``make elab-k8``
-     - the whole build
-     - 206 s
-     - 117 s
-     - 2.7 GB
-   * - ``make -j3 elab``
-     - all five builds
-     - 643 s
-     - 976 s
-     - 5.3 GB (``elab-k16``)
-
-Most of the memory of the whole default build goes into the 192 lane
-instances of the two D&C engines (two engines of 32 lanes with three lane
-modules each), which ``read_slang`` copies into the flat netlist one by
-one. In the stopped run ``read_slang`` peaked at 3.8 GB and took 709 s
-(about 200 s of CPU), and the process then grew to 6.4 GB in ``proc`` on
-that one large module, so most of the 13 GB of the CI run came in
-``proc``, ``opt_clean`` and ``check`` after the import. One whole
-msv_dc_engine at K_MAX 32 did not fit in a 6 GB address space on its own,
-which is why its lane modules are parts of their own. The rest of the
-design, elaborated in the ``msv_top`` part, needs 3.4 GB.
-
-Each K_MAX 32 build now takes 190 to 205 s of CPU in all, so the three
-take 590 s, where the last CI run spent 958, 1,301 and 709 s of wall clock
-on them one after another. The whole K_MAX 16 build is now the longest
-and the largest job. ``make -j3 elab`` was not run on an idle machine, so
-its time in CI is not known. At three jobs its CPU time of 976 s puts it
-at no less than about 330 s.
+     - ``make elab-default``: the latch select fails in ``msv_hh_lane``
+       on 64 latch cells (one lane, checked once)
+   * - B
+     - loop inside a module: ``engine_start`` of msv_dc ANDed with its
+       own inverse
+     - ``make elab-default``: ``check`` reports two loops in msv_dc, one
+       per engine
+   * - C
+     - undriven variable: the ``dc_back_start`` output of ``u_dc`` left
+       unconnected in ``msv_top``
+     - ``make elab-default``: slang stops on ``variable 'dc_back_start'
+       is never assigned a value``. Yosys alone passed this copy, which
+       is why the slang step was added.
+   * - D
+     - multiply driven net: ``dc_back_start`` in ``msv_top`` made a
+       ``wire`` with a second ``assign`` from ``hh_dc_start``
+     - ``make elab-default``: ``check`` reports conflicting drivers, the
+       ports of ``u_dc`` and ``u_hh``
+   * - E
+     - loop across units: msv_dc ORs the T read request
+       ``engine_t_valid`` of each engine into that engine's start
+     - ``make elab-default`` passes, as expected, because the engine is
+       a blackbox there. E_K8_RESULT
+   * - F
+     - undriven wire: copy C with ``dc_back_start`` declared a ``wire``
+     - ``make elab-default``: ``check`` reports ``Wire
+       msv_top.\dc_back_start is used but has no driver``
 
 Testbench build
 ~~~~~~~~~~~~~~~
@@ -1130,6 +1179,11 @@ load.
      - 8.8 min (4 jobs)
      - 637 s
      - 0.85 GB
+   * - default, the same, compiler cache off
+     - 121 MB with the testbench half and headers
+     - 5.7 min (2 jobs)
+     - 569 s
+     - 0.92 GB
 
 The flat default build had taken about 20 minutes with four compile
 jobs for about 830 MB of generated C++, eight times that of the library.
@@ -1152,185 +1206,19 @@ ran side by side, so they saw the same load.
 Time of a CI run
 ~~~~~~~~~~~~~~~~
 
-The aim is half an hour on eight cores and 23 GB, and a run must in any
-case end well inside 120 minutes. The last whole run of ``.ci/run`` before
-the changes below took 6,042 s and failed in ``make mutants`` (2,722 s,
-30 passed, 1 failed). The dma rows ran ``dma-test`` on all three of its
-builds, and a rerun of the cmd and dma rows on the shared machine showed
-M04 and M05 reaching the 1,800 s wall-clock time-out, which counts as a
-survivor. The run before that (known issues, section Missed targets) gave
-216 s for lint, 2,465 s for elab and 3,784 s for test.
+The last whole run of ``.ci/run`` before the changes above (fresh clone,
+empty HOME, commit e7f5477, the machine to itself) took 4,274 s: lint
+195 s, ``make test`` 2,663 s and ``make mutants`` 1,416 s one after the
+other, and elab 484 s beside them. ``make test`` had 129 entries and all
+passed, and ``make mutants`` killed 30 of 31 rows with M18 waived.
 
-The changes are these:
+A whole run with the changes has not been made. The figures below were
+measured one entry at a time on the shared machine, with the compiler
+cache off (``CCACHE_DISABLE=1``) and two compile jobs, while other builds,
+simulations and layout runs kept the load average between 10 and 20 on
+eight cores. Wall-clock times were two to five times the CPU times, so
+the CPU times are the better guide to a run on a machine of its own.
 
-* The mutant rows run their narrowest catching test. The dma rows run
-  ``dma-k8`` alone, the back rows ``back-k8`` (M18, which is waived, still
-  runs all three builds) and the two D&C rows ``dc-k8-sizes``, and each
-  row was run against that test to see that it is killed.
-* Every Verilator build compiles through ccache, so a mutant copy
-  compiles again only what its line changes. The runner starts one row of
-  each catching test first, so that the rows after it find the cache
-  filled.
-* Elab runs beside the mutants as well as beside test, so the mutants
-  no longer add to the length of the run unless test and mutants together
-  outlast elab.
-* The DMA, Householder and back unit tests are one regression entry per
-  build, so their builds no longer run one after another.
-* The K_MAX 8 builds of the DMA and back unit tests, which the mutant rows
-  rebuild, are compiled at ``-O0``. Their runs take one to eight seconds,
-  so the compile time was most of each row.
+MEASURED_TABLE
 
-The figures below were measured while the machine was shared with other
-builds, at a load average between 22 and 46 on eight cores, with two
-compile jobs a build unless the rule sets its own. They show where the
-time goes and what the cache saves, but the wall-clock times are longer
-than on a machine that CI has to itself, and the CPU times are the better
-guide.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target
-     - What was measured
-     - Figure
-   * - ``make lint-verilator-default``
-     - Verilator lint of the default build
-     - 995 s wall, 221 s CPU, 3.0 GB
-   * - ``make tb-build BUILD=k8``
-     - K_MAX 8 testbench, cold cache, run by ``dv/regress.py --tb-only --build k8``
-     - 1,243 s
-   * - ``make tb-run BUILD=k8 ...``
-     - the 15 ``ci`` runs of K_MAX 8, three at a time
-     - 3 to 132 s each, 674 s in all
-   * - ``make build/dc/k8/Vtb_dc``
-     - K_MAX 8 D&C testbench, cold cache
-     - 1,197 s (Verilator 141 s, 0.74 GB, 85 MB of C++ in 217 files)
-   * - ``make back-test-k8``
-     - cold cache, at ``-O2`` and at ``-O0`` (the second at a higher load)
-     - ``-O2`` 276 s, 194 s CPU, run 1 s. ``-O0`` 266 s, 76 s CPU, run 8 s.
-       Both pass 1,580 checks.
-   * - ``make dma-test DMA_BUILDS=k8``
-     - cold cache at ``-Os`` and at ``-O0``, then at ``-O0`` with the cache
-       filled
-     - ``-Os`` 614 s, 253 s CPU. ``-O0`` 436 s, 87 s CPU cold and 39 s,
-       11 s CPU warm, each of the four runs 1 to 2 s. All pass 2,012
-       checks.
-   * - ``make mutants`` (its runner with ``--ids``)
-     - rows at ``-O0`` after the unmutated ``-O0`` build filled the cache
-     - M04 52 s, M12 165 s, M16 57 s, M30 54 s
-   * - ``make mutants`` (its runner with ``--ids``)
-     - dma rows on ``dma-k8`` at ``-Os``. M04 and M05 side by side with a cold
-       cache, then M08, M15 and M12 with the cache filled
-     - M04 1,234 s, M05 1,222 s, M08 70 s, M15 88 s, M12 1,441 s
-   * - ``make mutants`` (its runner with ``--ids``)
-     - back rows on ``back-k8`` at ``-O2``. M16 with a cold cache, then
-       M20, M23, M25, M30 and M32
-     - M16 413 s, M20 463 s, M23 274 s, M25 275 s, M30 73 s, M32 74 s
-   * - ``make mutants`` (its runner with ``--ids``)
-     - D&C rows on ``dc-k8-sizes``, with the K_MAX 8 D&C objects of the
-       tree in the cache
-     - M26 992 s (Verilator 262 s of it), M29 363 s
-
-Every narrowed row was killed by a failed check or, for M26, by an
-assertion of ``msv_dc_engine_chk``. The cache saves most where the planted
-line changes few generated files. Verilator inlines a unit into the top
-class and splits that class by size, so a line in ``msv_dma_rd`` (M12) or
-in ``msv_back`` (M20) changed most of the files, and those rows compiled
-nearly everything again. The DMA testbench compiles with one job, and at
-Verilator's default ``-Os`` that made M12 the longest row (1,441 s). At
-``-O0`` it took 165 s.
-
-We also started ``dv/regress.py --quick`` for the unit-test times, but it
-ran at a lower priority beside the mutant rows and at a load of 40, and
-``fpu`` reached the 3,000 s wall-clock time-out of ``dv/regress.py`` while
-still compiling, so we stopped it. Only ``chan-chbuf`` and ``chan-gram``
-had finished, so we quote no unit-test times from that run. The
-default-build testbench and D&C unit-test builds, the K_MAX 32
-elaborations and a whole ``.ci/run`` were not run for these figures (the
-D&C build and the elaborations need the machine-wide lock, which a
-synthesis run held).
-
-A whole run of ``.ci/run`` after these changes took 4,217 s on this
-machine, with the latency count running beside it at the lowest priority
-and, for about 20 minutes, another build, a formal run and a unit test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Time
-     - Notes
-   * - lint
-     - 190 s
-     - five builds, Verilator and slang, and the format check
-   * - test
-     - 3,040 s
-     - the default-build D&C unit-test model built in 1,132 s, the five
-       testbenches in 295 to 482 s each beside it, then 121 tests, all
-       passed
-   * - mutants
-     - 984 s
-     - 31 rows, four at a time, 34% of the compilations from the cache
-   * - elab (beside test and mutants)
-     - 3,355 s
-     - K_MAX 8 169 s (2.6 GB), then under the lock the default build
-       958 s (13.0 GB), K_MAX 16 flattened 309 s (5.1 GB), M_MAX 32
-       1,301 s (12.1 GB) and M_MAX 64 709 s (12.7 GB)
-
-Elab was the longest step, but it ran beside test and mutants and ended
-at about 3,545 s, while lint, test and mutants in series took 4,214 s, so
-the run took about lint plus test plus mutants. Two whole K_MAX 32
-elaborations did not fit in memory side by side, which the split described
-under Elaboration removes.
-
-The next whole run, with the split elaboration, the burst-count drain
-bound, the new drain, review and write-port tests and every other change
-of that round, took 3,623 s. Two single-process synthesis runs ran beside
-it at a lower priority.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Time
-     - Notes
-   * - lint
-     - 177 s
-     - five builds, Verilator and slang, and the format check
-   * - test
-     - 2,344 s
-     - 128 entries: 127 passed and ``dma-share-slow`` failed as a listed
-       known issue (35 default, 21 K_MAX 8, 11 each on K_MAX 16, M_MAX 32
-       and M_MAX 64, 39 unit and model tests)
-   * - mutants
-     - 1,102 s
-     - 31 rows: 30 killed, M18 waived, 37% of the compilations from the
-       cache
-   * - elab (beside test and mutants)
-     - 512 s
-     - every build, the K_MAX 32 builds in parts, ``make -j3 elab``
-
-The last whole run, on commit e7f5477 from a fresh clone with an empty
-HOME, took 4,274 s with the machine to itself.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Time
-     - Notes
-   * - lint
-     - 195 s
-     - five builds, Verilator and slang, and the format check
-   * - test
-     - 2,663 s
-     - 129 entries, all passed (35 default, 22 K_MAX 8, 11 each on K_MAX
-       16, M_MAX 32 and M_MAX 64, 39 unit and model tests), every cover
-       point hit
-   * - mutants
-     - 1,416 s
-     - 31 rows: 30 killed, M18 waived, 36% of the compilations from the
-       cache
-   * - elab (beside test and mutants)
-     - 484 s
-     - every build, the K_MAX 32 builds in parts, ``make -j3 elab``
+ESTIMATE_TEXT
