@@ -175,6 +175,7 @@ def schedule(jobs, slots, memory, report):
     running = {}
 
     def finish(job, result):
+        report(job, result)
         with lock:
             job.state = result
             del running[job.name]
@@ -184,7 +185,6 @@ def schedule(jobs, slots, memory, report):
                     if not result[0]:
                         other.state = "unbuilt"
             lock.notify_all()
-        report(job, result)
 
     def worker(job):
         try:
