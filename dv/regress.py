@@ -294,9 +294,11 @@ def main():
 
     start = time.time()
     schedule(jobs, max(1, args.jobs), args.memory, report)
+    # Entries that did not run keep their time from an earlier run
+    times.update((name, result[4]) for name, result in results.items() if result[3])
     with open(os.path.join(LOGS, "times.txt"), "w") as handle:
-        for name, result in sorted(results.items()):
-            handle.write("%s %.0f\n" % (name, result[4]))
+        for name, seconds in sorted(times.items()):
+            handle.write("%s %.0f\n" % (name, seconds))
     open(os.path.join(DONE, "all"), "w").close()
 
     tests = [job for job in jobs if not job.build]
