@@ -867,7 +867,7 @@ The jobs beside the regression in CI hold at most this much memory:
      - about 2 GB a row that rebuilds the K_MAX 8 D&C model, less for
        the others
    * - lint, then elab
-     - 6 GB for two Verilator lints of a K_MAX 32 build, then 5.3 GB
+     - 6 GB for two Verilator lints of a K_MAX 32 build, then 5.0 GB
        for the flattened K_MAX 16 elaboration
    * - formal
      - not measured here (the proofs are of msv_cmd at K_MAX 4)
@@ -1058,7 +1058,7 @@ Yosys reads a build with ``read_slang``, runs ``proc`` and ``check
 loop, a net with more than one driver and a net that is read but never
 driven. ``read_slang`` flattens a design into one module by itself, so
 whatever it elaborates as one top is checked across module boundaries.
-The K_MAX 8 and 16 builds are elaborated whole in this way (2.7 and 5.3 GB).
+The K_MAX 8 and 16 builds are elaborated whole in this way (2.4 and 5.0 GB).
 
 A whole K_MAX 32 build needs 12 to 13 GB flattened, because the two D&C
 engines each carry 32 copies of three lane modules, and ``read_slang
@@ -1142,7 +1142,9 @@ with the make target named.
      - loop across units: msv_dc ORs the T read request
        ``engine_t_valid`` of each engine into that engine's start
      - ``make elab-default`` passes, as expected, because the engine is
-       a blackbox there. E_K8_RESULT
+       a blackbox there. ``make elab-k8`` fails, and ``check``
+       reports two loops in the flattened msv_top, one per engine,
+       through ``start`` and ``t_rd_valid`` of the engine
    * - F
      - undriven wire: copy C with ``dc_back_start`` declared a ``wire``
      - ``make elab-default``: ``check`` reports ``Wire
