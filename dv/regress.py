@@ -19,6 +19,7 @@ ENTRY = re.compile(r"^([\w.-]+)((?:\s+full)?)((?:\s+after\s+[\w.-]+)?)\s*$")
 # resident sets with two compile jobs a build, rounded up.
 MEMORY = [
     (r"^dc-build-default$", 5.0),
+    (r"^cmd$", 4.5),
     (r"^tb-build-default$", 2.5),
     (r"^tb-build-", 2.0),
     (r"^dc-build-", 1.5),
@@ -30,6 +31,7 @@ MEMORY = [
 # Seconds of one core when no earlier run left its time, for running the longest first
 GUESS = [
     (r"^dc-build-default$", 2000),
+    (r"^cmd$|^chan-ubuild$", 600),
     (r"^tb-build-default$", 900),
     (r"^tb-build-", 600),
     (r"^dc-build-", 600),

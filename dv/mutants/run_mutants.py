@@ -20,7 +20,11 @@ WORK = os.path.join(ROOT, "build", "mutants")
 COMPILE_FAIL = re.compile(r"Exiting due to \d+ error|: error: ")
 RAN = re.compile(r"S i m u l a t i o n|%Fatal|%Error: [^ ]+: Verilog|Verilog \$stop|Verilog \$finish|Assertion failed|passed, \d+ failed")
 SUMMARY = re.compile(r"(\d+) passed, (\d+) failed")
-RUNNING = None
+# Rows running, their memory and the limits on both
+GATE = threading.Condition()
+# Peak memory of one row in GB by its catching test. The cmd testbench compiles to one 42 MB
+# C++ file, which takes 4.4 GB to compile.
+ROW_MEMORY = [(r"^cmd", 4.5), (r"^dc-", 2.0), (r"", 1.5)]
 
 
 def read_table():
@@ -106,6 +110,10 @@ SHARED_PRODUCTS = ("build/fpu/vectors", "build/dc/libdcref.so", "build/dc/libdct
                    "build/model/libmsv_model.so")
 
 
+def regression_done():
+    return os.path.exists(os.path.join(ROOT, "build", "regress", "done", "all"))
+
+
 def wait_for_regression(row):
     """Waits until the regression running beside has run the row's catching test or ended.
 
@@ -114,7 +122,7 @@ def wait_for_regression(row):
     done = os.path.join(ROOT, "build", "regress", "done")
     names = [entry for entry, _, _ in read_list(os.path.join(ROOT, "dv", "regress.list"))
              if entry == row["test"] or entry.startswith(row["test"] + "-")]
-    while not os.path.exists(os.path.join(done, "all")):
+    while not regression_done():
         if all(os.path.exists(os.path.join(done, name)) for name in names):
             return
         time.sleep(10)
@@ -123,64 +131,34 @@ def wait_for_regression(row):
 def run_row(row, timeout, after_regression=False):
     if after_regression:
         wait_for_regression(row)
-    with RUNNING:
+    memory = next(size for pattern, size in ROW_MEMORY if re.search(pattern, row["test"]))
+    with GATE:
+        while GATE.running and (GATE.running >= GATE.jobs or GATE.used + memory > GATE.memory):
+            GATE.wait(10)
+            if GATE.later and regression_done():
+                GATE.jobs, GATE.memory = GATE.later
+                GATE.later = None
+        GATE.running += 1
+        GATE.used += memory
+    try:
         start = time.time()
         state, output = apply_and_run(row, timeout)
         return row, state, output, time.time() - start
-
-
-def apply_and_run(row, timeout):
-    copy = os.path.join(WORK, row["id"])
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(copy)
-    for item in ("rtl", "dv", "doc", "Makefile", "syn", "sw", "formal"):
-        source = os.path.join(ROOT, item)
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(copy, item), ignore=shutil.ignore_patterns("build"))
-        elif os.path.exists(source):
-            shutil.copy2(source, copy)
-    # Copies keep their times, so make sees the shared products as up to date
-    for item in SHARED_PRODUCTS:
-        source = os.path.join(ROOT, item)
-        target = os.path.join(copy, item)
-        os.makedirs(os.path.dirname(target), exist_ok=True)
-        if os.path.isdir(source):
-            shutil.copytree(source, target)
-        elif os.path.exists(source):
-            shutil.copy2(source, target)
-    target = os.path.join(copy, row["path"])
-    lines = open(target).read().split("\n")
-    number = find_line(row, lines)
-    if number is None:
-        return "line gone", ""
-    row["planted"] = number
-    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
-    open(target, "w").write("\n".join(lines))
-    # Every copy compiles through the cache of the tree it was taken from, with paths hashed
-    # relative to that tree, so only the C++ that the planted line changes is compiled again
-    environment = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(ROOT, "build", "ccache")),
-                       CCACHE_BASEDIR=ROOT)
-    try:
-        result = subprocess.run(test_command(row["test"]), shell=True, cwd=copy, timeout=timeout, env=environment,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired:
-        return "survived (wall-clock time-out after %d s is no kill)" % timeout, ""
-    open(os.path.join(WORK, row["id"] + ".log"), "w").write(output)
-    summary = SUMMARY.findall(output)
-    # Only a test that ran can kill. A compiler killed by the kernel or a crash before the
-    # simulation started prints no error line, and is a failed build, not a kill.
-    if code != 0 and not RAN.search(output):
-        return "build error" if COMPILE_FAIL.search(output) else "no test ran (exit %d)" % code, output
-    if code != 0 or (summary and int(summary[-1][1]) > 0):
-        return "killed", output
-    return "survived", output
+    finally:
+        with GATE:
+            GATE.running -= 1
+            GATE.used -= memory
+            GATE.notify_all()
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--memory", type=float, default=18.0,
+                        help="GB that the running rows may hold, one row always allowed")
+    parser.add_argument("--after-regression-limits", default="",
+                        help="JOBS,GB that apply once the regression beside has ended")
     parser.add_argument("--tests", default="", help="comma-separated catching tests to run, all by default")
     parser.add_argument("--ids", default="", help="comma-separated row ids to run, all by default")
     parser.add_argument("--where", action="store_true", help="print the line each row plants and run nothing")
@@ -212,9 +190,12 @@ def main():
     known = read_reasons("known_survivors.txt")
     failing = []
     print("%d rows, %d at a time, logs in %s" % (len(rows), args.jobs, os.path.relpath(WORK, ROOT)), flush=True)
-    # Rows that wait for the regression hold no slot while they wait
-    global RUNNING
-    RUNNING = threading.Semaphore(args.jobs)
+    # Rows that wait for the regression or for memory hold no slot while they wait
+    GATE.running, GATE.used, GATE.jobs, GATE.memory = 0, 0.0, args.jobs, args.memory
+    GATE.later = None
+    if args.after_regression and args.after_regression_limits:
+        jobs, memory = args.after_regression_limits.split(",")
+        GATE.later = (int(jobs), float(memory))
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(rows) or 1) as pool:
         futures = [pool.submit(run_row, row, args.timeout, args.after_regression) for row in rows]
         for future in concurrent.futures.as_completed(futures):
