@@ -779,7 +779,7 @@ Continuous integration
 
 ``.ci/run`` installs what it uses, checks that every tool is on the path,
 and then runs six make targets side by side. ``make test`` runs in the
-foreground. Lint and then elab run in one background job, formal runs in
+foreground. Elab and then lint run in one background job, formal runs in
 another, and ``make mutants`` runs in a third, where each row waits until
 the regression has run its catching test. ``make coverage`` merges the
 coverage data once ``make test`` is done. Each step prints its time, the
@@ -794,15 +794,15 @@ a target that cannot run, a missing rule included, fails the run.
      - Command
      - Runs
      - What runs
-   * - lint
-     - ``make -j2 lint``
-     - from the start, beside test
-     - Verilator ``-Wall`` and slang on the five shipped builds, and
-       ``verible-verilog-format --verify`` on every file under ``rtl/``
    * - elab
      - ``make elab``
-     - after lint, beside test
+     - from the start, beside test
      - slang and Yosys on the five shipped builds (section Elaboration)
+   * - lint
+     - ``make lint``
+     - after elab, beside test
+     - Verilator ``-Wall`` and slang on the five shipped builds, and
+       ``verible-verilog-format --verify`` on every file under ``rtl/``
    * - formal
      - ``make formal``
      - from the start, beside test
@@ -816,7 +816,7 @@ a target that cannot run, a missing rule included, fails the run.
      - ``make mutants``
      - from the start, each row after its catching test
      - every row of ``dv/mutants/mutants.tsv`` against its catching test,
-       three at a time
+       three at a time within 9 GB, four within 18 GB once test is done
    * - coverage
      - ``make coverage``
      - after test
@@ -847,10 +847,10 @@ its CPU time in the last run on the same tree
 ``dv/regress.py``. A build counts as long as itself and its longest test,
 and a test that mutant rows wait for counts 300 s per row, so that the
 rows can start early. Each job also has a peak memory from a table in the
-script (5 GB for the default-build D&C model, 2.5 GB for the default
-testbench, 2 GB for the other testbenches, 0.3 GB for a top-level run),
-and the running jobs hold at most ``--memory`` GB together (10 by default,
-7 in CI), with one job always allowed to run. ``--jobs`` sets how many run
+script (5 GB for the default-build D&C model, 4.5 GB for ``cmd``, 2.5 GB
+for the default testbench, 2 GB for the other testbenches, 0.3 GB for a
+top-level run), and the running jobs hold at most ``--memory`` GB
+together (10 by default, 6 in CI), with one job always allowed to run. ``--jobs`` sets how many run
 at once (the number of cores by default). Each line of the output gives a
 job's wall-clock and CPU time.
 
@@ -862,19 +862,21 @@ The jobs beside the regression in CI hold at most this much memory:
    * - Step
      - Largest process or sum
    * - test
-     - 7 GB by the script's table
-   * - mutants, three rows
-     - about 2 GB a row that rebuilds the K_MAX 8 D&C model, less for
-       the others
-   * - lint, then elab
-     - 6 GB for two Verilator lints of a K_MAX 32 build, then 5.0 GB
-       for the flattened K_MAX 16 elaboration
+     - 6 GB by the script's table
+   * - mutants
+     - 9 GB by the runner's table while test runs (4.5 GB for a ``cmd``
+       row, 2 GB for a D&C row, 1.5 GB for the others), 18 GB after it
+   * - elab, then lint
+     - 5.0 GB for the flattened K_MAX 16 elaboration, then 3 GB for the
+       Verilator lint of a K_MAX 32 build
    * - formal
      - not measured here (the proofs are of msv_cmd at K_MAX 4)
 
-The sum is about 18 GB at worst, and lower in practice, because the lint
-peaks in the first minutes, when the mutant rows are still waiting for
-their tests.
+The sum is about 22 GB if every step peaked at once. In practice the
+elaboration peaks in the first minutes, while the mutant rows still wait
+for their tests, and the regression holds much less than its limit once
+its builds are done, so we expect about 18 GB at most. This was not
+measured in a whole run.
 
 Decisions
 ~~~~~~~~~
@@ -885,17 +887,22 @@ past two hours does not land. The last run before the changes below took
 4,274 s, set by ``make test`` and ``make mutants`` one after the other.
 These choices were made to bring it down:
 
-* Lint no longer runs before everything else. It runs beside the
-  regression with two jobs, and elab follows it in the same background
-  job, one Yosys process at a time. Neither is on the critical path, and
-  a lint failure still fails the run.
+* Lint no longer runs before everything else. Elab and then lint run
+  beside the regression in one background job, one process at a time,
+  elab first so that its 5 GB peak falls before the mutant rows start.
+  Neither is on the critical path, and a lint failure still fails the
+  run.
 * The tests start as soon as their own build is done, not after every
   build. Before, the top-level runs waited 1,090 s for the default-build
   D&C model although their own testbenches were built long before.
-* The mutant rows run beside the regression, three at a time, and each
-  row starts once the regression has run its catching test
-  (``run_mutants.py --after-regression``), so the copy compiles only what
-  its planted line changes.
+* The mutant rows run beside the regression, and each row starts once the
+  regression has run its catching test (``run_mutants.py
+  --after-regression``), so the copy compiles only what its planted line
+  changes. A ``cmd`` row gains little from the cache, because the cmd
+  testbench compiles to one 42 MB C++ file that the planted line changes,
+  and that compile takes 4.4 GB (M02 took 547 s of CPU). So the runner
+  keeps its rows within a memory limit: two ``cmd`` rows beside the
+  regression, four once it has ended.
 * The default-build D&C groups are in the ``full`` tier, and the K_MAX 8
   groups stay in CI. With the tests started per build, the default D&C
   model (1,090 s to build in the last CI run, 4 GB in Verilator) and its
@@ -1025,8 +1032,11 @@ is no kill, and neither is the runner's wall-clock time-out (1,800 s).
 With ``--after-regression`` (as in CI) each row first waits until
 ``dv/regress.py``, running beside it, has finished the row's catching
 test, or every entry named ``<test>-<group>``, or has ended. The
-regression marks each finished entry in ``build/regress/done``. A row
-that waits holds none of the runner's slots.
+regression marks each finished entry in ``build/regress/done``. The
+rows also stay within ``--memory`` GB together (18 by default), by a
+table of peak memory per catching test, and
+``--after-regression-limits <jobs>,<GB>`` raises both limits once the
+regression has ended. A row that waits holds none of the runner's slots.
 
 A row names its line by number and by its old text. When the line at that
 number no longer holds the text, because lines were added or removed above
@@ -1221,6 +1231,132 @@ simulations and layout runs kept the load average between 10 and 20 on
 eight cores. Wall-clock times were two to five times the CPU times, so
 the CPU times are the better guide to a run on a machine of its own.
 
-MEASURED_TABLE
+.. list-table::
+   :header-rows: 1
 
-ESTIMATE_TEXT
+   * - Make target or entry
+     - Wall clock
+     - CPU (user + system)
+     - Peak memory
+   * - ``make tb-build BUILD=default``
+     - 345 s
+     - 569 s
+     - 0.92 GB
+   * - ``make tb-run BUILD=default``, 24 directed ``ci`` runs, three at a
+       time
+     - 7 to 471 s each
+     - 1.5 to 103 s each (``latency``), 777 s in all
+     -
+   * - ``make tb-run BUILD=default``, random seeds 1, 11 and 12
+     - 582 to 963 s
+     - 174 s, 193 s and 113 s
+     -
+   * - ``make tb-run BUILD=default``, the four ``ci`` runs moved to
+       ``full`` (``single`` 2, reset, busy release, late input)
+     -
+     - 69 s in all
+     -
+   * - ``dc-build-k8`` (``make build/dc/k8/Vtb_dc``)
+     - 310 s
+     - 279 s
+     -
+   * - ``dc-k8-sizes``, ``dc-k8-every-size``
+     - 4 s, 1 s
+     - 3 s, 1 s
+     -
+   * - ``fpu``, ``back-k8``, ``dma-k8``, ``hh-k8``
+     - 110 s, 62 s, 99 s, 144 s
+     - 92 s, 54 s, 83 s, 127 s
+     -
+   * - ``chan-ubuild``
+     - 619 s
+     - 585 s
+     -
+   * - ``cmd`` (cache on, shared with other trees)
+     - 623 s
+     - 602 s
+     -
+   * - ``back-k32``, ``dma-default``
+     - 251 s, 189 s
+     - 228 s, 174 s
+     -
+   * - ``make elab-default``, ``elab-m32``, ``elab-m64``
+     - 65 to 86 s
+     - 24 to 25 s
+     - 0.25 GB
+   * - ``make elab-k8``
+     - 392 s
+     - 99 s
+     - 2.4 GB
+   * - ``make elab-k16``
+     - 890 s
+     - 215 s
+     - 5.0 GB
+   * - ``run_mutants.py --ids M02`` (a ``cmd`` row, killed)
+     - 1,046 s
+     - 547 s
+     - 4.4 GB
+
+From these figures and from the last whole run, we estimate the CPU time
+of one run of ``.ci/run`` from a cold cache as follows. Entries not
+measured here were taken as equal to a measured one of the same kind, as
+the table says.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU estimate
+     - How it was obtained
+   * - test, builds
+     - 2,800 s
+     - the default testbench and the K_MAX 8 D&C model measured, the
+       m32 and m64 testbenches taken as the default one, K_MAX 16 at
+       450 s, K_MAX 8 at 311 s (section Testbench build)
+   * - test, top-level runs
+     - 4,100 s
+     - 29 default runs from the measured ones (``corners``,
+       ``u_int16`` and ``mixed_iters`` taken as random seed 1), the
+       K_MAX 8 runs at a third and the K_MAX 16 runs at two thirds of the
+       default ones, the m32 and m64 runs as the default ones
+   * - test, unit tests
+     - 3,600 s
+     - ten entries measured (2,030 s), the other 22 taken from the
+       measured entry of the same unit
+   * - mutants
+     - 5,700 s
+     - the last whole run (1,416 s with four rows at a time), of which
+       the eleven ``cmd`` rows take about 500 s each
+   * - elab
+     - 440 s
+     - measured, every build
+   * - lint
+     - 1,000 s
+     - the last whole run (195 s with five jobs)
+   * - formal
+     - 1,800 s
+     - about ten minutes on three cores, not measured here
+   * - coverage
+     - not estimated
+     - the instrumented builds and runs cost more than the figures
+       above, by an amount not measured here
+
+That is about 19,400 s of CPU, or 40 minutes of eight fully used cores,
+before the cost of coverage. The longest chain is the ``cmd`` rows: the
+``cmd`` entry ends after about 600 s, two rows then run at a time until
+the regression ends (about 30 minutes in), and four after it, so the
+last row ends after about 45 to 50 minutes. We therefore expect
+``.ci/run`` to take 40 to 50 minutes on this machine with nothing else
+running, against the aim of half an hour and the limit of 45 minutes.
+On a machine of two cores the same work would take more than two hours.
+
+The CPU figures were measured under a load of 10 to 20, where they come
+out higher than on an idle machine, so the estimate leans long. The
+largest single cost left is the eleven ``cmd`` rows, about 6,000 s of CPU
+and 4.4 GB each, because the cmd testbench compiles to one 42 MB C++ file
+that every planted line in msv_cmd changes. A cmd testbench that compiles
+in parts, or a cheaper catching test for those rows that kills them,
+would bring the run near half an hour. Moving the K_MAX 16 and 32 builds
+of the Householder, back and DMA unit tests to the ``full`` tier would
+save about another 1,200 s of CPU, and was not done, because those tests
+check their units word by word at the larger sizes.
