@@ -899,29 +899,31 @@ These choices were made to bring it down:
   regression has run its catching test (``run_mutants.py
   --after-regression``), so the copy compiles only what its planted line
   changes. A ``cmd`` row gains little from the cache, because the cmd
-  testbench compiles to one 42 MB C++ file that the planted line changes,
-  and that compile takes 4.4 GB (M02 took 547 s of CPU). So the runner
+  testbench compiles to one 42 MB C++ file that the planted line changed
+  in the one row we measured (M02, 547 s of CPU and 4.4 GB). So the runner
   keeps its rows within a memory limit: two ``cmd`` rows beside the
   regression, four once it has ended.
 * The default-build D&C groups are in the ``full`` tier, and the K_MAX 8
   groups stay in CI. With the tests started per build, the default D&C
   model (1,090 s to build in the last CI run, 4 GB in Verilator) and its
   longest group (``deflate``, 312 s of CPU) made the longest chain of the
-  run, and the model and its seven groups cost about 3,000 s of CPU, more
-  than any other entry. The K_MAX 8 groups run the same RTL through every
+  run. The model at two compile jobs and the 1,300 s of CPU of its seven
+  groups come to roughly 3,000 s of CPU, more than any other entry. The K_MAX 8 groups run the same RTL through every
   merge level and tree step of a smaller tree, word by word, and the
   default-build top-level runs (``large_k``, ``large_then_small_k32``, the
   random draws) exercise the D&C stage at K = 32 through σ, V and U. What
   CI no longer checks is Λ and Q_D word by word at K = 32 and the stage's
   finish cycle there, which ``make test-full`` still checks. There is no
   K_MAX 16 D&C unit-test build to put in CI instead.
-* Fewer ``ci`` runs on the K_MAX 32 builds, whose testbenches each take 10
-  to 20 minutes of a job to build (section What runs outside CI).
+* Fewer ``ci`` runs on the K_MAX 32 builds (section What runs outside CI).
+  Their testbenches are the costliest to build (569 s of CPU for the
+  default one) and their runs the slowest, and a build is needed for
+  even one run, so each keeps the runs that depend on its parameters.
 * Every testbench builds with two compile jobs (``TB_CXX_JOBS=2``), so
   that several builds fit beside each other in memory.
 * The mutant table keeps its catching tests. Every row already runs a
-  K_MAX 8 unit test or a test without builds (``cmd``, ``fpu``,
-  ``chan-ubuild``), except M18, which is waived as equivalent and so
+  K_MAX 8 unit test or the test of a unit that has no K_MAX variants
+  (``cmd``, ``fpu``, ``chan-ubuild``), except M18, which is waived as equivalent and so
   cannot be moved to a narrower test that kills it. It still runs
   ``back`` on all three builds.
 
