@@ -151,6 +151,54 @@ def run_row(row, timeout, after_regression=False):
             GATE.notify_all()
 
 
+def apply_and_run(row, timeout):
+    copy = os.path.join(WORK, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "doc", "Makefile", "syn", "sw", "formal"):
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(copy, item), ignore=shutil.ignore_patterns("build"))
+        elif os.path.exists(source):
+            shutil.copy2(source, copy)
+    # Copies keep their times, so make sees the shared products as up to date
+    for item in SHARED_PRODUCTS:
+        source = os.path.join(ROOT, item)
+        target = os.path.join(copy, item)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        if os.path.isdir(source):
+            shutil.copytree(source, target)
+        elif os.path.exists(source):
+            shutil.copy2(source, target)
+    target = os.path.join(copy, row["path"])
+    lines = open(target).read().split("\n")
+    number = find_line(row, lines)
+    if number is None:
+        return "line gone", ""
+    row["planted"] = number
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
+    open(target, "w").write("\n".join(lines))
+    # Every copy compiles through the cache of the tree it was taken from, with paths hashed
+    # relative to that tree, so only the C++ that the planted line changes is compiled again
+    environment = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(ROOT, "build", "ccache")),
+                       CCACHE_BASEDIR=ROOT)
+    try:
+        result = subprocess.run(test_command(row["test"]), shell=True, cwd=copy, timeout=timeout, env=environment,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        output, code = result.stdout, result.returncode
+    except subprocess.TimeoutExpired:
+        return "survived (wall-clock time-out after %d s is no kill)" % timeout, ""
+    open(os.path.join(WORK, row["id"] + ".log"), "w").write(output)
+    summary = SUMMARY.findall(output)
+    # Only a test that ran can kill. A compiler killed by the kernel or a crash before the
+    # simulation started prints no error line, and is a failed build, not a kill.
+    if code != 0 and not RAN.search(output):
+        return "build error" if COMPILE_FAIL.search(output) else "no test ran (exit %d)" % code, output
+    if code != 0 or (summary and int(summary[-1][1]) > 0):
+        return "killed", output
+    return "survived", output
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
