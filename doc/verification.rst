@@ -898,9 +898,9 @@ These choices were made to bring it down:
 * The mutant rows run beside the regression, and each row starts once the
   regression has run its catching test (``run_mutants.py
   --after-regression``), so the copy compiles only what its planted line
-  changes. A ``cmd`` row gains little from the cache, because the cmd
-  testbench compiles to one 42 MB C++ file that the planted line changed
-  in the one row we measured (M02, 547 s of CPU and 4.4 GB). So the runner
+  changes. The cmd testbench compiles to one 42 MB C++ file, and
+  compiling it from scratch takes 4.4 GB (M02, 547 s of CPU without a
+  cache). So the runner
   keeps its rows within a memory limit: two ``cmd`` rows beside the
   regression, four once it has ended.
 * The default-build D&C groups are in the ``full`` tier, and the K_MAX 8
@@ -1227,8 +1227,9 @@ other, and elab 484 s beside them. ``make test`` had 129 entries and all
 passed, and ``make mutants`` killed 30 of 31 rows with M18 waived.
 
 A whole run with the changes has not been made. The figures below were
-measured one entry at a time on the shared machine, with the compiler
-cache off (``CCACHE_DISABLE=1``) and two compile jobs, while other builds,
+measured one entry at a time on the shared machine, with no compiler
+cache (ccache was not installed, and ``CCACHE_DISABLE=1`` was set for the
+testbench and unit-test builds) and two compile jobs, while other builds,
 simulations and layout runs kept the load average between 10 and 20 on
 eight cores. Wall-clock times were two to five times the CPU times, so
 the CPU times are the better guide to a run on a machine of its own.
@@ -1274,7 +1275,7 @@ the CPU times are the better guide to a run on a machine of its own.
      - 619 s
      - 585 s
      -
-   * - ``cmd`` (cache on, shared with other trees)
+   * - ``cmd``
      - 623 s
      - 602 s
      -
@@ -1327,8 +1328,8 @@ the table says.
        measured entry of the same unit
    * - mutants
      - 5,700 s
-     - the last whole run (1,416 s with four rows at a time), of which
-       the eleven ``cmd`` rows take about 500 s each
+     - the last whole run (1,416 s with four rows at a time). Without a
+       cache, one ``cmd`` row took 547 s.
    * - elab
      - 440 s
      - measured, every build
@@ -1354,11 +1355,11 @@ On a machine of two cores the same work would take more than two hours.
 
 The CPU figures were measured under a load of 10 to 20, where they come
 out higher than on an idle machine, so the estimate leans long. The
-largest single cost left is the eleven ``cmd`` rows, about 6,000 s of CPU
-and 4.4 GB each, because the cmd testbench compiles to one 42 MB C++ file
-that every planted line in msv_cmd changes. A cmd testbench that compiles
-in parts, or a cheaper catching test for those rows that kills them,
-would bring the run near half an hour. Moving the K_MAX 16 and 32 builds
+largest single cost left is the eleven ``cmd`` rows, up to 6,000 s of CPU
+and 4.4 GB each when the one 42 MB C++ file of the cmd testbench must be
+compiled again for each row. A cmd testbench that compiles in parts, or
+a cheaper catching test for those rows that kills them, would bring the
+run near half an hour. Moving the K_MAX 16 and 32 builds
 of the Householder, back and DMA unit tests to the ``full`` tier would
 save about another 1,200 s of CPU, and was not done, because those tests
 check their units word by word at the larger sizes.
