@@ -850,7 +850,8 @@ rows can start early. Each job also has a peak memory from a table in the
 script (5 GB for the default-build D&C model, 4.5 GB for ``cmd``, 2.5 GB
 for the default testbench, 2 GB for the other testbenches, 0.3 GB for a
 top-level run), and the running jobs hold at most ``--memory`` GB
-together (10 by default, 6 in CI), with one job always allowed to run. ``--jobs`` sets how many run
+together (10 by default, 8 in CI, so that the default testbench can build
+beside ``cmd``), with one job always allowed to run. ``--jobs`` sets how many run
 at once (the number of cores by default). Each line of the output gives a
 job's wall-clock and CPU time.
 
@@ -862,7 +863,7 @@ The jobs beside the regression in CI hold at most this much memory:
    * - Step
      - Largest process or sum
    * - test
-     - 6 GB by the script's table
+     - 8 GB by the script's table
    * - mutants
      - 9 GB by the runner's table while test runs (4.5 GB for a ``cmd``
        row, 2 GB for a D&C row, 1.5 GB for the others), 18 GB after it
@@ -872,7 +873,7 @@ The jobs beside the regression in CI hold at most this much memory:
    * - formal
      - not measured here (the proofs are of msv_cmd at K_MAX 4)
 
-The sum is about 22 GB if every step peaked at once. In practice the
+The sum is about 24 GB if every step peaked at once. In practice the
 elaboration peaks in the first minutes, while the mutant rows still wait
 for their tests, and the regression holds much less than its limit once
 its builds are done, so we expect about 18 GB at most. This was not
