@@ -899,9 +899,10 @@ These choices were made to bring it down:
 * The mutant rows run beside the regression, and each row starts once the
   regression has run its catching test (``run_mutants.py
   --after-regression``), so the copy compiles only what its planted line
-  changes. The cmd testbench compiles to one 42 MB C++ file, and
-  compiling it from scratch takes 4.4 GB (M02, 547 s of CPU without a
-  cache). So the runner
+  changes. That does not help the ``cmd`` rows. The cmd testbench
+  compiles to one 42 MB C++ file, which the planted line changes, and
+  compiling it takes 4.4 GB. M02 took 547 s of CPU without a cache and
+  530 s with the cache filled by the unmutated build. So the runner
   keeps its rows within a memory limit: two ``cmd`` rows beside the
   regression, four once it has ended.
 * The default-build D&C groups are in the ``full`` tier, and the K_MAX 8
@@ -1300,6 +1301,10 @@ the CPU times are the better guide to a run on a machine of its own.
      - 1,046 s
      - 547 s
      - 4.4 GB
+   * - ``cmd``, then ``run_mutants.py --ids M02``, with ccache
+     - 362 s, 532 s
+     - 353 s, 530 s
+     - 4.4 GB
 
 From these figures and from the last whole run, we estimate the CPU time
 of one run of ``.ci/run`` from a cold cache as follows. Entries not
@@ -1329,8 +1334,8 @@ the table says.
        measured entry of the same unit
    * - mutants
      - 5,700 s
-     - the last whole run (1,416 s with four rows at a time). Without a
-       cache, one ``cmd`` row took 547 s.
+     - the last whole run (1,416 s with four rows at a time). One
+       ``cmd`` row took 530 s with the cache filled.
    * - elab
      - 440 s
      - measured, every build
@@ -1356,8 +1361,8 @@ On a machine of two cores the same work would take more than two hours.
 
 The CPU figures were measured under a load of 10 to 20, where they come
 out higher than on an idle machine, so the estimate leans long. The
-largest single cost left is the eleven ``cmd`` rows, up to 6,000 s of CPU
-and 4.4 GB each when the one 42 MB C++ file of the cmd testbench must be
+largest single cost left is the eleven ``cmd`` rows, about 6,000 s of CPU
+and 4.4 GB each, because the one 42 MB C++ file of the cmd testbench is
 compiled again for each row. A cmd testbench that compiles in parts, or
 a cheaper catching test for those rows that kills them, would bring the
 run near half an hour. Moving the K_MAX 16 and 32 builds
