@@ -1330,7 +1330,7 @@ the table says.
        default ones, the m32 and m64 runs as the default ones
    * - test, unit tests
      - 3,600 s
-     - ten entries measured (2,030 s), the other 22 taken from the
+     - twelve entries measured (2,430 s), the other 20 taken as the
        measured entry of the same unit
    * - mutants
      - 5,700 s
