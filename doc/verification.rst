@@ -975,7 +975,7 @@ cover points of the test plan, and many of those points are hit by one
 test alone in the default-build logs (the outcome and flag points of
 ``bus_errors``, ``timebase_jump`` and ``slow_writes``, the output masks of
 ``out_masks``, the channel kinds of ``degenerate``, ``k_5_to_8`` of
-``large_k``). They also take 2 to 71 s of CPU each, far less than a
+``large_k``). They also take 1.5 to 103 s of CPU each, less than a
 random draw. The runs moved to ``full`` on this build repeat what
 another ``ci`` run of the same build or the K_MAX 8 build already checks:
 ``single`` seed 2 (seed 1 stays), the reset, busy release and late input
@@ -985,12 +985,12 @@ plusargs between them).
 
 On M_MAX 32 and 64 the runs kept are those that depend on M_MAX: random
 draws and corners over the build's own range of M, the U export in int16,
-the capability registers and the parameter check against M_MAX. The
+the BUILD register and the parameter check at M_MAX + 1. The
 reset, busy release and late input tests do not depend on M_MAX and stay
 in CI on K_MAX 8 and 16. The K_MAX 8 and 16 builds keep every ``ci`` run.
 Their testbenches are cheaper to build (311 s of CPU at K_MAX 8 against
-569 s for the default build), and K_MAX 8 carries most of the directed
-control tests.
+569 s for the default build), and K_MAX 8 carries the error, overrun and
+drain bound tests.
 
 The ``full`` tier holds the other random seeds (24 jobs each), seeds 2 to
 4 of ``corners`` and ``u_int16``, the rest of the directed tests on the
@@ -999,8 +999,9 @@ build, and the ``drain_*`` shapes on the K_MAX 16 build. In
 ``dv/regress.list`` the ``full`` tier holds the seven default-build D&C
 groups (section Decisions).
 
-``make test-full`` runs every unit test and both tiers of the top-level
-list, which is everything that CI runs and everything that it leaves out.
+``make test-full`` runs both tiers of ``dv/regress.list`` and of the
+top-level list, which is everything that CI runs and everything that it
+leaves out.
 ``make tb-regress`` runs both tiers of the top-level list alone, and
 ``make tb-test BUILD=<build>`` those of one build.
 
