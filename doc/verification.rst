@@ -1282,9 +1282,9 @@ the CPU times are the better guide to a run on a machine of its own.
      - 623 s
      - 602 s
      -
-   * - ``back-k32``, ``dma-default``
-     - 251 s, 189 s
-     - 228 s, 174 s
+   * - ``back-k32``, ``dma-default``, ``hh-k32``
+     - 251 s, 189 s, 227 s
+     - 228 s, 174 s, 262 s
      -
    * - ``make elab-default``, ``elab-m32``, ``elab-m64``
      - 65 to 86 s
@@ -1331,7 +1331,7 @@ the table says.
        default ones, the m32 and m64 runs as the default ones
    * - test, unit tests
      - 3,600 s
-     - twelve entries measured (2,430 s), the other 20 taken as the
+     - 13 entries measured (2,690 s), the other 19 taken as the
        measured entry of the same unit
    * - mutants
      - 5,700 s
