@@ -1231,8 +1231,9 @@ passed, and ``make mutants`` killed 30 of 31 rows with M18 waived.
 
 A whole run with the changes has not been made. The figures below were
 measured one entry at a time on the shared machine, with no compiler
-cache (ccache was not installed, and ``CCACHE_DISABLE=1`` was set for the
-testbench and unit-test builds) and two compile jobs, while other builds,
+cache unless the table says so (ccache was not installed at first, and
+``CCACHE_DISABLE=1`` was set for the testbench and unit-test builds) and
+two compile jobs, while other builds,
 simulations and layout runs kept the load average between 10 and 20 on
 eight cores. Wall-clock times were two to five times the CPU times, so
 the CPU times are the better guide to a run on a machine of its own.
@@ -1363,10 +1364,10 @@ On a machine of two cores the same work would take more than two hours.
 The CPU figures were measured under a load of 10 to 20, where they come
 out higher than on an idle machine, so the estimate leans long. The
 largest single cost left is the eleven ``cmd`` rows, about 6,000 s of CPU
-and 4.4 GB each, because the one 42 MB C++ file of the cmd testbench is
+in all and 4.4 GB each, because the one 42 MB C++ file of the cmd testbench is
 compiled again for each row. A cmd testbench that compiles in parts, or
 a cheaper catching test for those rows that kills them, would bring the
-run near half an hour. Moving the K_MAX 16 and 32 builds
-of the Householder, back and DMA unit tests to the ``full`` tier would
+run near half an hour. Moving the K_MAX 16 and 32 builds of the
+Householder, back and DMA unit tests to the ``full`` tier would
 save about another 1,200 s of CPU, and was not done, because those tests
 check their units word by word at the larger sizes.
