@@ -2,7 +2,7 @@
 
 class msv_tb_apb_driver;
   virtual msv_tb_apb_if vif;
-  semaphore bus;
+  std::semaphore bus;
   int idle_max = 3;
   int wait_limit = 200;
   bit expect_no_wait = 1;

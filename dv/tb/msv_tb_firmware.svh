@@ -24,7 +24,7 @@ class msv_tb_firmware;
   bit polling;
   bit [7:0] irq_seen;
   int irq_events;
-  semaphore service_lock;
+  std::semaphore service_lock;
 
   function new(msv_tb_apb_driver apb, msv_tb_axi_memory memory, msv_tb_scoreboard scoreboard);
     this.apb = apb;

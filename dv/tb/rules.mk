@@ -3,19 +3,29 @@
 TB_DIR := dv/tb
 TB_BUILDS := default k8 k16 m32 m64
 BUILD ?= default
-# Every bound checker but the msv_dcvec_lane one, which binds to bit selects of the lane's own
-# arrays and Verilator 5.052 rejects that inside a hierarchical block, and msv_dc_decode_chk,
-# which binds inside the D&C lane hierarchical blocks. The testbench's $assertoff over the
-# first clock edges does not reach into a hierarchical block, so that checker fails there on
-# the state before the first reset. TB_CHECKERS=none leaves them out, for comparing
+
+# A build name ending in "macro" is that shipped build with the RAM wrappers on the macro
+# models (MSV_RAM_MACROS), in its own folder
+TB_BASE_BUILD := $(patsubst %macro,%,$(BUILD))
+TB_DEFINES := $(if $(filter %macro,$(BUILD)),+define+MSV_RAM_MACROS)
+
+# Every bound checker but msv_dcvec_undo_chk, which binds to the merge lane's own signals, and
+# the lanes are hierarchical blocks here. TB_CHECKERS=none leaves them all out, for comparing
 # simulation speed only.
 TB_CHECKERS ?= all
-TB_CHECKER_FILES := $(if $(filter all,$(TB_CHECKERS)),$(filter-out rtl/dc/msv_dcvec_lane_chk.sv \
-  rtl/dc/msv_dc_decode_chk.sv,$(CHECKERS)))
-TB_BUILD := build/tb/$(BUILD)$(if $(TB_CHECKER_FILES),,_nocheckers)
+TB_CHECKER_FILES := $(if $(filter all,$(TB_CHECKERS)),$(filter-out rtl/dc/msv_dcvec_undo_chk.sv,$(CHECKERS)))
+
+# COVERAGE=1 builds the design with line coverage and the testbench with its covergroups, in a
+# folder of its own, and every run writes its data to build/coverage/tb/<build>
+COVERAGE ?= 0
+TB_COVERAGE := $(filter 1,$(COVERAGE))
+TB_NAME := $(BUILD)$(if $(TB_CHECKER_FILES),,_nocheckers)
+TB_BUILD := build/tb/$(TB_NAME)$(if $(TB_COVERAGE),_cov)
+TB_LOGS := build/tb/$(TB_NAME)/logs
+TB_COVERAGE_DATA := build/coverage/tb/$(BUILD)
 TB_BIN := $(TB_BUILD)/obj/msv_tb_top
 TB_DUT := $(TB_BUILD)/dut
-TB_RTL_F := rtl/builds/msv_$(BUILD).f
+TB_RTL_F := rtl/builds/msv_$(TB_BASE_BUILD).f
 TB_MAX_CYCLES ?=
 TEST ?= single
 SEED ?= 1
@@ -31,9 +41,12 @@ TB_COMMON_FLAGS := --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-TIMESCALEMOD
 
 # The model's C must not be contracted
-TB_VERILATOR_FLAGS := --cc --exe --main --timing $(TB_COMMON_FLAGS) \
+TB_VERILATOR_FLAGS := --cc --exe --timing $(TB_COMMON_FLAGS) \
   -CFLAGS "-ffp-contract=off -fno-math-errno -I$(abspath dv/model)" \
   +incdir+$(TB_DIR) +incdir+dv/model --top-module msv_tb_top
+
+TB_DUT_COVERAGE_FLAGS := $(if $(TB_COVERAGE),--coverage-line)
+TB_TOP_FLAGS := $(if $(TB_COVERAGE),--coverage-user $(abspath $(TB_DIR)/msv_tb_main.cpp),--main)
 
 TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 TB_CXX_JOBS ?= 2
@@ -54,13 +67,14 @@ $(TB_DUT)/libmsv_top.a: $(TB_RTL_FILES) $(TB_DIR)/msv_tb_hier.vlt $(TB_DIR)/rule
 	@mkdir -p $(TB_BUILD)
 	verilator --cc $(TB_COMMON_FLAGS) --hierarchical $(TB_DIR)/msv_tb_hier.vlt \
 	  --lib-create msv_top --prefix Vmsv_dut --top-module msv_top --Mdir $(TB_DUT) \
-	  -f $(TB_RTL_F) $(TB_CHECKER_FILES) > $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
+	  $(TB_DUT_COVERAGE_FLAGS) $(TB_DEFINES) -f $(TB_RTL_F) $(TB_CHECKER_FILES) > $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
 	$(MAKE) -C $(TB_DUT) -f Vmsv_dut_hier.mk hier_build -j $(TB_CXX_JOBS) $(TB_OPT) \
 	  >> $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
 
-$(TB_BIN): $(TB_DUT)/libmsv_top.a $(TB_SOURCES) $(TB_INCLUDES) $(wildcard dv/model/*.c dv/model/*.h)
+$(TB_BIN): $(TB_DUT)/libmsv_top.a $(TB_SOURCES) $(TB_INCLUDES) $(TB_DIR)/msv_tb_main.cpp $(wildcard dv/model/*.c dv/model/*.h)
 	@rm -rf $(TB_BUILD)/obj
-	verilator $(TB_VERILATOR_FLAGS) --Mdir $(TB_BUILD)/obj $(shell grep -h '^+define' $(TB_RTL_F)) \
+	verilator $(TB_VERILATOR_FLAGS) $(TB_TOP_FLAGS) --Mdir $(TB_BUILD)/obj \
+	  $(shell grep -h '^+define' $(TB_RTL_F)) $(TB_DEFINES) \
 	  rtl/msv_pkg.sv rtl/msv_sched_pkg.sv $(TB_DUT)/msv_top.sv $(TB_SOURCES) $(TB_MODEL_C_ALL) \
 	  $(abspath $(TB_DUT)/libmsv_top.a) $(abspath $(wildcard $(TB_DUT)/V*/lib*.a)) -o msv_tb_top \
 	  >> $(TB_BUILD)/build.log 2>&1 || (tail -60 $(TB_BUILD)/build.log; exit 1)
@@ -69,7 +83,8 @@ $(TB_BIN): $(TB_DUT)/libmsv_top.a $(TB_SOURCES) $(TB_INCLUDES) $(wildcard dv/mod
 
 # One test; the last line of its log must report no failure
 tb-run: $(TB_BIN)
-	@$(TB_DIR)/run_test.sh $(TB_BIN) $(TEST) $(SEED) $(TB_BUILD)/logs "$(TB_MAX_CYCLES)" $(PLUSARGS)
+	@$(if $(TB_COVERAGE),TB_COVERAGE_DATA=$(TB_COVERAGE_DATA)) $(TB_DIR)/run_test.sh $(TB_BIN) \
+	  $(TEST) $(SEED) $(TB_LOGS) "$(TB_MAX_CYCLES)" $(PLUSARGS)
 
 # Every line of dv/tb/regression.list (both tiers) of one build, or of all builds
 tb-test:
@@ -85,7 +100,7 @@ TB_LATENCY_PARTS ?= 8
 TB_LATENCY_JOBS ?= 8
 TB_LATENCY_RANDOM ?= 2000
 TB_LATENCY_DEGENERATE ?= 200
-TB_LATENCY_LOGS := $(TB_BUILD)/latency
+TB_LATENCY_LOGS := build/tb/$(TB_NAME)/latency
 TB_LATENCY_COUNT = $(shell expr $(TB_LATENCY_RANDOM) / $(TB_LATENCY_PARTS))
 TB_LATENCY_DEGENERATE_COUNT = $(shell expr $(TB_LATENCY_DEGENERATE) / $(TB_LATENCY_PARTS))
 TB_LATENCY_RUNS = $(foreach part,$(shell seq 1 $(TB_LATENCY_PARTS)), \

@@ -15,7 +15,17 @@ fi
 tag=$(printf '%s' "$*" | sed -e 's/+//g' -e 's/=/-/g' -e 's/[^A-Za-z0-9-]/_/g')
 mkdir -p "$logs"
 log="$logs/${test}_${seed}${tag:+_$tag}.log"
-"$binary" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+
+# Coverage data of an instrumented binary, one file a run. A run that does not finish
+# leaves none, which make coverage reports.
+coverage=""
+if [ -n "$TB_COVERAGE_DATA" ]; then
+  mkdir -p "$TB_COVERAGE_DATA"
+  coverage="$TB_COVERAGE_DATA/${test}_${seed}${tag:+_$tag}.dat"
+  rm -f "$coverage"
+  coverage="+verilator+coverage+file+$coverage"
+fi
+"$binary" $coverage +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 \
   +verilator+quiet $max_cycles "$@" > "$log" 2>&1
 status=$?
 last=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
