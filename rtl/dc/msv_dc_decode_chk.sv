@@ -5,19 +5,19 @@ module msv_dc_decode_chk
 #(
     parameter bit CHECK_VEC = 1'b0
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic     [KIDX_W-1:0] lane,
-    input dc_ctrl_t              ctrl,
-    input logic     [STEP_W-1:0] block,
-    input logic     [   K_W-1:0] base,
-    input logic     [ POS_W-1:0] offset,
-    input logic     [   K_W-1:0] size,
-    input logic                  active,
-    input logic     [ K_MAX-1:0] pair_left,
-    input logic     [ K_MAX-1:0] pair_right,
-    input logic                  mm_own_col,
-    input logic                  out_lane
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic      [KIDX_W-1:0] lane,
+    input dc_ahead_t              ahead,
+    input logic      [STEP_W-1:0] block,
+    input logic      [   K_W-1:0] base,
+    input logic      [ POS_W-1:0] offset,
+    input logic      [   K_W-1:0] size,
+    input logic                   active,
+    input logic      [ K_MAX-1:0] pair_left,
+    input logic      [ K_MAX-1:0] pair_right,
+    input logic                   mm_own_col,
+    input logic                   out_lane
 );
 
   logic [K_W-1:0] expected_base;
@@ -30,10 +30,12 @@ module msv_dc_decode_chk
   logic [K_MAX-1:0] expected_right;
   logic [POS_W-1:0] expected_column;
   logic [POS_W-1:0] expected_child;
-  logic loaded_q;
+  dc_ahead_t ctrl;
+  logic reset_seen;
+  logic loaded;
 
   logic unused_fields;
-  assign unused_fields = ^{ctrl.phase, ctrl.sub, ctrl.last, expected_merged};
+  assign unused_fields = ^{ctrl.phase, ctrl.sub, expected_merged};
 
   msv_dc_geom u_geom (
       .lane  (lane),
@@ -47,15 +49,26 @@ module msv_dc_decode_chk
       .active(expected_active)
   );
 
-  // The decode registers load on the first clock after reset, and base resets to 0
-  // rather than to the lane index, so the checks start a cycle later
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) loaded_q <= 1'b0;
-    else loaded_q <= 1'b1;
+  // Sequencer state of this cycle. The engine checker holds the lookahead to the next
+  // cycle's state, so the registered lookahead stands for the lane's ctrl.
+  always @(posedge clk) ctrl <= ahead;
+
+  // The lane reset comes from the synchronizer, whose output is random until its first clock
+  // edge under reset, so the checks wait for a clock with reset low. The decode registers load
+  // on the first clock after reset, and base resets to 0 rather than to the lane index, so the
+  // checks start a cycle later.
+  initial begin
+    reset_seen = 1'b0;
+    loaded     = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    loaded <= rst_n && reset_seen;
   end
 
   a_geometry :
-  assert property (@(posedge clk) disable iff (!rst_n) loaded_q |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) loaded |->
       (block == (STEP_W'(1) << ctrl.level)) && (base == expected_base) &&
       (offset == expected_offset) && (size == expected_size) && (active == expected_active))
   else
@@ -99,7 +112,7 @@ module msv_dc_decode_chk
 
   if (CHECK_VEC) begin : g_vec
     a_pair_window :
-    assert property (@(posedge clk) disable iff (!rst_n) loaded_q |->
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) loaded |->
         (pair_left == expected_left) && (pair_right == expected_right))
     else
       $error(
@@ -112,7 +125,7 @@ module msv_dc_decode_chk
       );
 
     a_q_read_decode :
-    assert property (@(posedge clk) disable iff (!rst_n) loaded_q |->
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) loaded |->
         (mm_own_col == (expected_active && (expected_column == expected_child))) &&
         (out_lane == (K_W'(lane) < ctrl.k)))
     else
@@ -134,11 +147,13 @@ module msv_dc_decode_chk
 
 endmodule
 
-bind msv_dcsec_lane msv_dc_decode_chk u_dc_decode_chk (
+// Bound to the lane decode modules rather than the lanes, because the lanes are hierarchical
+// blocks in the testbench library and Verilator also applies a bind to a block's port stub
+bind msv_dcsec_decode msv_dc_decode_chk u_dc_decode_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .lane      (lane),
-    .ctrl      (ctrl),
+    .ahead     (ahead),
     .block     (block),
     .base      (base),
     .offset    (offset),
@@ -150,20 +165,20 @@ bind msv_dcsec_lane msv_dc_decode_chk u_dc_decode_chk (
     .out_lane  (1'b0)
 );
 
-bind msv_dcvec_lane msv_dc_decode_chk #(
+bind msv_dcvec_decode msv_dc_decode_chk #(
     .CHECK_VEC(1'b1)
 ) u_dc_decode_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .lane      (lane),
-    .ctrl      (ctrl),
+    .ahead     (ahead),
     .block     (block),
     .base      (base),
     .offset    (offset),
     .size      (size),
     .active    (active),
-    .pair_left (decode_q.pair_left),
-    .pair_right(decode_q.pair_right),
-    .mm_own_col(decode_q.mm_own_col),
-    .out_lane  (decode_q.out_lane)
+    .pair_left (decode.pair_left),
+    .pair_right(decode.pair_right),
+    .mm_own_col(decode.mm_own_col),
+    .out_lane  (decode.out_lane)
 );

@@ -4,7 +4,6 @@ module msv_dcvec_lane_chk
   import msv_dc_pkg::*;
 (
     input logic                  clk,
-    input logic                  rst_n,
     input dc_ctrl_t              ctrl,
     input logic     [KIDX_W-1:0] lane,
     input logic     [   K_W-1:0] base,
@@ -13,27 +12,26 @@ module msv_dcvec_lane_chk
     input logic     [   K_W-1:0] half,
     input logic                  active,
     input logic     [ POS_W-1:0] rank        [K_MAX],
-    input dc_rot_t               rotation    [K_MAX],
-    input logic                  undo_slot,
-    input logic                  undo_hit,
-    input logic     [ POS_W-1:0] undo_pos,
-    input logic                  perm_hit,
     input logic                  q_row_done,
     input logic                  q_right_done,
     input logic                  u_write_i,
     input logic                  u_write_j,
     input logic                  q_read,
-    input logic                  mm_valid,
-    input logic     [ POS_W-1:0] mm_col,
-    input logic                  mm_right_col
+    input logic                  mm_issue,
+    input logic     [ POS_W-1:0] mm_col
 );
 
   logic [K_MAX-1:0] rank_match;
-  logic [K_MAX-1:0] undo_match;
   logic mm_takes_own;
+  logic [1:0] edges;
   logic unused_fields;
 
-  assign unused_fields = ^{ctrl.last, base, half};
+  assign unused_fields = ^{ctrl.sub, ctrl.tree, ctrl.last, base, half};
+
+  // The RAM has no reset, so the checks skip the first two clock edges, whose sampled state
+  // comes before the lane's synchronized reset. Every property holds under reset.
+  initial edges = '0;
+  always @(posedge clk) if (edges != 2'd2) edges <= edges + 2'd1;
 
   // Lanes of the block that hold this position's rank
   always_comb begin
@@ -43,76 +41,52 @@ module msv_dcvec_lane_chk
     end
   end
 
-  // Rotations of the current tree step in the current undo group
-  always_comb begin
-    logic [K_W-1:0] group_base;
-    group_base = K_W'(ctrl.sub >> 1) << (ctrl.tree + LEVEL_W'(1));
-    undo_match = '0;
-    for (int position = 0; position < K_MAX; position++) begin
-      undo_match[position] = (K_W'(position) >= group_base) &&
-          (K_W'(position) < group_base + (K_W'(1) << ctrl.tree)) &&
-          rotation[KIDX_W'(base)|KIDX_W'(position)].valid &&
-          (rotation[KIDX_W'(base)|KIDX_W'(position)].tree == ctrl.tree);
-    end
-  end
-
   // The one-cycle permutation needs exactly one source lane
   a_sort_source_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (edges != 2'd2)
       (ctrl.phase == PH_SORT) && (ctrl.step == STEP_W'(1) << ctrl.level) && active |->
       $onehot(
       rank_match
-  ) && perm_hit)
-  else $error("%m: position %0d has source lanes %b", offset, rank_match);
-
-  // The OR select of the undo needs at most one rotation per group
-  a_undo_group_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ctrl.phase == PH_UNDO) && undo_slot && active |-> $onehot0(
-      undo_match
   ))
-  else $error("%m: undo group at tree step %0d has rotations %b", ctrl.tree, undo_match);
-
-  a_undo_pos_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ctrl.phase == PH_UNDO) && undo_slot && undo_hit && active |->
-      undo_match[undo_pos])
-  else $error("%m: undo picked position %0d", undo_pos);
+  else $error("%m: position %0d has source lanes %b", offset, rank_match);
 
   // Q and U have one write port each
   a_q_write_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(q_row_done && q_right_done))
+  assert property (@(posedge clk) disable iff (edges != 2'd2) !(q_row_done && q_right_done))
   else $error("%m: two merge multiply rows written in one cycle");
 
   a_u_write_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(u_write_i && u_write_j))
+  assert property (@(posedge clk) disable iff (edges != 2'd2) !(u_write_i && u_write_j))
   else $error("%m: two undo rows written in one cycle");
 
   // Every lane of the block issues the same column, so this lane's word read in the merge
-  // multiply is taken in the next cycle exactly if this lane's own issue selects it
-  assign mm_takes_own = mm_valid &&
+  // multiply is taken exactly if this lane's own issue selects it, on either half
+  assign mm_takes_own = mm_issue && active &&
       ((KIDX_W'(base) + KIDX_W'(mm_col) == lane) ||
-       ((KIDX_W'(base) + KIDX_W'(half) + KIDX_W'(mm_col) == lane) && mm_right_col));
+       (KIDX_W'(base) + KIDX_W'(half) + KIDX_W'(mm_col) == lane));
 
   a_q_read_used_sort :
-  assert property (@(posedge clk) disable iff (!rst_n) (ctrl.phase == PH_SORT) && q_read |-> active)
+  assert property (@(posedge clk) disable iff (edges != 2'd2)
+      (ctrl.phase == PH_SORT) && q_read |-> active)
   else $error("%m: Q read in the sort by a lane outside the job");
 
   a_q_read_used_merge :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ctrl.phase == PH_MMUL) && q_read |=> mm_takes_own)
+  assert property (@(posedge clk) disable iff (edges != 2'd2)
+      (ctrl.phase == PH_MMUL) && q_read |-> mm_takes_own)
   else $error("%m: Q read in the merge multiply whose word is not taken");
 
   a_q_read_used_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (edges != 2'd2)
       (ctrl.phase == PH_OUT) && q_read |-> (K_W'(lane) < ctrl.k))
   else $error("%m: Q read in the result write by lane %0d of a job of %0d", lane, ctrl.k);
 
 endmodule
 
-bind msv_dcvec_lane msv_dcvec_lane_chk u_dcvec_lane_chk (
+// Bound to the lane RAM rather than the lane, because the lanes are hierarchical blocks in the
+// testbench library and Verilator also applies a bind to a block's port stub, where the lane's
+// own signals do not exist. The checks on the lane's select outputs are in msv_dcvec_undo_chk.
+bind msv_dcvec_ram msv_dcvec_lane_chk u_dcvec_lane_chk (
     .clk         (clk),
-    .rst_n       (rst_n),
     .ctrl        (ctrl),
     .lane        (lane),
     .base        (base),
@@ -121,17 +95,11 @@ bind msv_dcvec_lane msv_dcvec_lane_chk u_dcvec_lane_chk (
     .half        (half),
     .active      (active),
     .rank        (rank),
-    .rotation    (rotation),
-    .undo_slot   (undo_slot),
-    .undo_hit    (undo_hit),
-    .undo_pos    (undo_pos),
-    .perm_hit    (perm_hit),
-    .q_row_done  (mm_row_done_q[1]),
-    .q_right_done(mm_right_done_q[2]),
-    .u_write_i   (undo_valid_q[4]),
-    .u_write_j   (undo_valid_q[5]),
-    .q_read      (u_ram.q_rd_en),
-    .mm_valid    (mm_valid_q[0]),
-    .mm_col      (mm_col_q[0]),
-    .mm_right_col(mm_right_col_q[0])
+    .q_row_done  (mm_left_done),
+    .q_right_done(mm_right_done),
+    .u_write_i   (undo_i_valid),
+    .u_write_j   (undo_j_valid),
+    .q_read      (q_rd_en),
+    .mm_issue    (mm_issue),
+    .mm_col      (mm_col)
 );

@@ -1,0 +1,95 @@
+// Merge lane checker on the lane's select: one rotation per undo group, a permutation source,
+// and the half of a merge multiply read
+module msv_dcvec_undo_chk
+  import msv_pkg::*;
+  import msv_dc_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input dc_ctrl_t              ctrl,
+    input logic     [KIDX_W-1:0] lane,
+    input logic     [   K_W-1:0] base,
+    input logic     [   K_W-1:0] half,
+    input logic                  active,
+    input dc_rot_t               rotation    [K_MAX],
+    input logic                  undo_slot,
+    input logic                  undo_hit,
+    input logic     [ POS_W-1:0] undo_pos,
+    input logic                  perm_hit,
+    input logic                  q_read,
+    input logic                  mm_valid,
+    input logic     [ POS_W-1:0] mm_col,
+    input logic                  mm_right_col
+);
+
+  logic [K_MAX-1:0] undo_match;
+  logic mm_takes_own;
+  logic unused_fields;
+
+  assign unused_fields = ^{ctrl.last, ctrl.k, base, half};
+
+  // Rotations of the current tree step in the current undo group
+  always_comb begin
+    logic [K_W-1:0] group_base;
+    group_base = K_W'(ctrl.sub >> 1) << (ctrl.tree + LEVEL_W'(1));
+    undo_match = '0;
+    for (int position = 0; position < K_MAX; position++) begin
+      undo_match[position] = (K_W'(position) >= group_base) &&
+          (K_W'(position) < group_base + (K_W'(1) << ctrl.tree)) &&
+          rotation[KIDX_W'(base)|KIDX_W'(position)].valid &&
+          (rotation[KIDX_W'(base)|KIDX_W'(position)].tree == ctrl.tree);
+    end
+  end
+
+  // The select finds the source lane of the one-cycle permutation
+  a_sort_source_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_SORT) && (ctrl.step == STEP_W'(1) << ctrl.level) && active |-> perm_hit)
+  else $error("%m: no source lane for the permutation");
+
+  // The OR select of the undo needs at most one rotation per group
+  a_undo_group_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_UNDO) && undo_slot && active |-> $onehot0(
+      undo_match
+  ))
+  else $error("%m: undo group at tree step %0d has rotations %b", ctrl.tree, undo_match);
+
+  a_undo_pos_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_UNDO) && undo_slot && undo_hit && active |->
+      undo_match[undo_pos])
+  else $error("%m: undo picked position %0d", undo_pos);
+
+  // A word read in the merge multiply is taken in the next cycle, on the half it was read for
+  assign mm_takes_own = mm_valid &&
+      ((KIDX_W'(base) + KIDX_W'(mm_col) == lane) ||
+       ((KIDX_W'(base) + KIDX_W'(half) + KIDX_W'(mm_col) == lane) && mm_right_col));
+
+  a_q_read_taken_merge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_MMUL) && q_read |=> mm_takes_own)
+  else $error("%m: Q read in the merge multiply whose word is not taken");
+
+endmodule
+
+// The lane's own signals are out of reach of the top-level testbench, whose library holds the
+// lanes as hierarchical blocks, so this checker runs in the D&C unit test only
+bind msv_dcvec_lane msv_dcvec_undo_chk u_dcvec_undo_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ctrl        (ctrl),
+    .lane        (lane),
+    .base        (base),
+    .half        (half),
+    .active      (active),
+    .rotation    (rotation),
+    .undo_slot   (undo_slot),
+    .undo_hit    (undo_hit),
+    .undo_pos    (undo_pos),
+    .perm_hit    (perm_hit),
+    .q_read      (u_ram.q_rd_en),
+    .mm_valid    (mm_valid_q[0]),
+    .mm_col      (mm_col_q[0]),
+    .mm_right_col(mm_right_col_q[0])
+);
