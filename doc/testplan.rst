@@ -611,9 +611,14 @@ rather than search for the smallest admitted spacing.
 Cover points
 ------------
 
-The scoreboard and the memory model count the cover points below, every
-test prints its counts, and ``make tb-test`` lists the points that no test
-of the regression hit. The list is ``dv/tb/cover_points.list``.
+The scoreboard and the memory model count the cover points below, and
+every test prints its counts. Each point is also a bin of the covergroup
+``msv_tb_plan_cover``, so an instrumented run (``COVERAGE=1``) writes the
+hits to its coverage data, and ``make coverage`` fails when a point was
+not hit in the runs of the ``ci`` tier. An unknown point name fails the
+test. ``make tb-test`` lists the points that no test of its own runs hit.
+The list is ``dv/tb/cover_points.list``, and the bins of the covergroup
+follow it in order.
 
 .. list-table::
    :header-rows: 1

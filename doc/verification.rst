@@ -450,18 +450,34 @@ never reaches into the design's hierarchy, so nothing is lost by the
 split.
 
 The bound checker modules (``rtl/*/msv_*_chk.sv``) are compiled into the
-library, so their assertions run in every top-level test. The one exception
-is the checker of ``msv_dcvec_lane``, which binds to bit selects of the
-lane's internal arrays. Verilator 5.052 rejects that inside a hierarchical
-block, so it runs in the D&C unit test only. ``TB_CHECKERS=none`` builds a
-library without them in ``build/tb/<build>_nocheckers``, for comparing
-simulation speed. The testbench turns assertions off at time zero and on
-again after the second clock edge under reset. A flop with an asynchronous
-reset that starts from a random value takes the reset only at an edge in
-simulation, and rst_n is low from time zero, so the state sampled at the
-first edge is not yet reset. Without this, reset assertions of
-``msv_regs_chk`` and ``msv_cmd_chk`` fired in the first cycles of some
-seeds.
+library, so their assertions run in every top-level test. Verilator also
+applies a bind whose target is a hierarchical block to that block's port
+stub in the library's own run, where the block's internal signals do not
+exist. The checkers of the D&C lanes therefore bind to modules inside the
+lanes, which only the lane's own run sees: ``msv_dc_decode_chk`` to
+``msv_dcsec_decode`` and ``msv_dcvec_decode``, and ``msv_dcvec_lane_chk``
+to ``msv_dcvec_ram``. The decode modules see the sequencer's lookahead
+rather than its state, so the decode checker registers the lookahead,
+which ``msv_dc_engine_chk`` holds equal to the next state. The checks on
+the merge lane's select outputs (one rotation per undo group, a source for
+the permutation, the half of a merge multiply read) have no clocked module
+below the lane, so ``msv_dcvec_undo_chk`` binds to the lane itself and runs
+in the D&C unit test only. ``TB_CHECKERS=none`` builds a library without
+any checker in ``build/tb/<build>_nocheckers``, for comparing simulation
+speed.
+
+The testbench turns assertions off at time zero and on again after the
+second clock edge under reset. A flop with an asynchronous reset that
+starts from a random value takes the reset only at an edge in simulation,
+and rst_n is low from time zero, so the state sampled at the first edge is
+not yet reset. Without this, reset assertions of ``msv_regs_chk`` and
+``msv_cmd_chk`` fired in the first cycles of some seeds. That does not
+reach into the hierarchical blocks, so the lane checkers qualify
+themselves. Their reset comes from the synchronizer, whose output is
+random until its first clock edge, so ``msv_dc_decode_chk`` waits for an
+edge with reset low, and ``msv_dcvec_lane_chk``, whose RAM has no reset
+port, skips the first two edges. Every property of the latter also holds
+under reset.
 
 ``+SLACK=<n>`` moves every release that a test places at the earliest
 admissible cycle n cycles later, which helps to bound an unexpected
@@ -822,7 +838,14 @@ CI. On K_MAX 16, M_MAX 32 and M_MAX 64 these are four random draws,
 error, busy release and late input tests. K_MAX 8 adds ``mixed_iters``,
 ``overrun_u``, ``bus_error_rings``, ``error_same_cycle`` and the drain bound
 tests (``drain_sv_t7``, ``drain_sv_t3``, ``drain_gram_4k``, ``drain_jump``,
-``overrun_deadline`` and ``write_allow_change``). The default
+``overrun_deadline`` and ``write_allow_change``). The RAM wrappers on the
+macro models that would be taped out (``MSV_RAM_MACROS``) run as build
+``k8macro`` in CI, with two random draws and seed 1 of ``corners`` and
+``u_int16``, and every other build has its macro variant
+(``defaultmacro``, ``k16macro``, ``m32macro``, ``m64macro``) in the
+``full`` tier. A build name ending in ``macro`` is the shipped build of
+that name with the define, in its own folder, and its runs are checked
+against the model bit for bit like the others. The default
 build runs 28 directed tests, four random draws and seed 1 of ``corners``,
 ``u_int16`` and ``mixed_iters``.
 The ``full`` tier holds the other random seeds (24 jobs each), seeds 2 to
@@ -854,6 +877,153 @@ that fails to build fails its runs without starting them, so that make
 does not try the build again for every run. The DMA, Householder and back
 unit tests are one entry per build (``dma-k8``, ``hh-k16``, ``back-k32``
 and so on), so their builds run side by side.
+
+Coverage
+~~~~~~~~
+
+Coverage is measured on the runs that CI makes anyway. With
+``COVERAGE=1`` each testbench is built in ``build/tb/<build>_cov``: the
+design library with ``--coverage-line`` and the testbench with
+``--coverage-user``, which records the covergroup of the test plan's cover
+points (test plan, section Cover points). Toggle coverage is left off to
+keep the overhead small. Every run of such a binary writes its own data
+file, ``build/coverage/tb/<build>/<test>_<seed>[_<plusargs>].dat``, named
+like its log. ``make coverage`` then checks that every ``ci`` line of
+``dv/tb/regression.list`` left a file newer than its binary, merges them
+with ``verilator_coverage`` and reports each unit. ``COVERAGE_BUILDS``
+limits the expected files to some builds and ``COVERAGE_TIER=full`` takes
+both tiers.
+
+The binaries of an instrumented build use their own ``main``
+(``dv/tb/msv_tb_main.cpp``), which writes the data before the final
+processes run. The final process of the library's wrapper deletes the
+hierarchical blocks, and the ``main`` that Verilator writes saves the
+data after that, from counters that are gone.
+
+``dv/coverage/coverage.py`` reads the merged file. A point is counted once
+however many instances it has, and it is hit when any instance hit it.
+Lines are Verilator's line points (statement blocks and the arms of if and
+case statements). Branches are the arms of every decision: if and case
+arms, the implicit else of an if without one, and both sides of a
+conditional operator. Points in checker modules (``*_chk.sv``), in the
+testbench and in Verilator's own files are not counted. A line or branch
+is left out only when it is listed in ``dv/coverage/exclusions.txt`` with
+its reason, and an excluded point that was hit, or an exclusion that
+matches no point, fails the target. The points not hit go to
+``build/coverage/holes.txt``. The target fails on a missing or stale data
+file, an unparsed record, a unit below 90 % of its lines or branches, and a
+cover point of ``dv/tb/cover_points.list`` that was not hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+   * - msv_cmd
+     - ``rtl/ctrl/msv_cmd*.sv``, ``msv_ctrl_pkg.sv``
+   * - msv_dma
+     - ``rtl/ctrl/msv_dma*.sv``, ``msv_xbuf.sv``
+   * - msv_regs
+     - ``rtl/ctrl/msv_regs.sv``
+   * - msv_chbuf, msv_gram, msv_ubuild
+     - ``rtl/chan/`` by name
+   * - fpu operators
+     - ``rtl/fpu/``
+   * - msv_hh
+     - ``rtl/hh/``
+   * - msv_dcsec, msv_dcvec
+     - ``rtl/dc/msv_dcsec*.sv``, ``rtl/dc/msv_dcvec*.sv``
+   * - msv_dc
+     - the rest of ``rtl/dc/``
+   * - msv_back
+     - ``rtl/back/``
+   * - common and top
+     - ``rtl/common/`` and the files in ``rtl/``
+
+The figures below come from the 22 ``ci`` runs of the K_MAX 8 build alone
+(``COVERAGE=1 python3 dv/regress.py --tb-only --build k8``, then
+``make coverage COVERAGE_BUILDS=k8``), which is all that has been measured
+so far. Every unit is above 90 % there. The cover points
+``outcome_timebase_jump``, ``record_phase_0``, ``out_mask_13``,
+``k_9_to_16`` and ``k_17_to_32`` are hit only by runs of the other builds
+(the default-build ``timebase_jump``, ``rings`` and ``out_masks`` tests, and
+any run on K_MAX 16 or 32), so this partial measurement fails on them.
+The whole ``ci`` tier of every build, the RAM macro runs included, has not
+been measured yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded points
+   * - msv_regs
+     - 71 of 75 (94.7 %)
+     - 90 of 94 (95.7 %)
+     - 0
+   * - msv_cmd
+     - 139 of 145 (95.9 %)
+     - 291 of 311 (93.6 %)
+     - 0
+   * - msv_dma
+     - 107 of 108 (99.1 %)
+     - 291 of 296 (98.3 %)
+     - 0
+   * - msv_chbuf
+     - 7 of 7
+     - 13 of 13
+     - 0
+   * - msv_gram
+     - 28 of 28
+     - 50 of 50
+     - 6
+   * - msv_ubuild
+     - 69 of 70 (98.6 %)
+     - 98 of 99 (99.0 %)
+     - 4
+   * - fpu operators
+     - 74 of 74
+     - 110 of 110
+     - 0
+   * - msv_hh
+     - 75 of 75
+     - 106 of 108 (98.1 %)
+     - 0
+   * - msv_dcsec
+     - 23 of 24 (95.8 %)
+     - 172 of 173 (99.4 %)
+     - 0
+   * - msv_dcvec
+     - 49 of 49
+     - 235 of 235
+     - 0
+   * - msv_dc
+     - 52 of 52
+     - 97 of 97
+     - 0
+   * - msv_back
+     - 57 of 57
+     - 155 of 161 (96.3 %)
+     - 9
+   * - common and top
+     - 25 of 25
+     - 50 of 50
+     - 0
+
+The only exclusions are functions that compute localparams
+(``group_table`` and ``pos_table`` of msv_gram, ``partner`` of
+msv_back_sort and ``node_height`` of msv_ubuild_tree). Verilator evaluates
+them during elaboration, so their statements never run in simulation. The
+39 points still open on this build are branches in the msv_cmd fetch,
+admission and job table, the DMA read path and prefetch queue, the sort
+key of msv_back_sort (NaN, zero and negative inputs), the maxima of
+msv_back's pass period and first write, the small-value flush of
+msv_hh_lane, one bank address case of msv_hh_store, one tau update of
+msv_dcsec_lane, the shift clamp of msv_ubuild_pack and four register reads
+of msv_regs (the timebase jump values, which the default-build
+``timebase_jump`` test reads). No test was added for them yet. They are
+listed in ``build/coverage/holes.txt`` by the target.
 
 Compiler cache
 ~~~~~~~~~~~~~~
