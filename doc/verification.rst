@@ -891,8 +891,10 @@ file, ``build/coverage/tb/<build>/<test>_<seed>[_<plusargs>].dat``, named
 like its log. ``make coverage`` then checks that every ``ci`` line of
 ``dv/tb/regression.list`` left a file newer than its binary, merges them
 with ``verilator_coverage`` and reports each unit. ``COVERAGE_BUILDS``
-limits the expected files to some builds and ``COVERAGE_TIER=full`` takes
-both tiers.
+(for example ``"k8 k8macro default"``) instruments only the builds it
+lists and makes ``make coverage`` expect the files of those builds only,
+and ``COVERAGE_TIER=full`` takes both tiers. CI runs ``make test
+COVERAGE=1`` and then ``make coverage``.
 
 The binaries of an instrumented build use their own ``main``
 (``dv/tb/msv_tb_main.cpp``), which writes the data before the final
@@ -940,10 +942,11 @@ cover point of ``dv/tb/cover_points.list`` that was not hit.
    * - common and top
      - ``rtl/common/`` and the files in ``rtl/``
 
-The figures below come from the 22 ``ci`` runs of the K_MAX 8 build alone
-(``COVERAGE=1 python3 dv/regress.py --tb-only --build k8``, then
-``make coverage COVERAGE_BUILDS=k8``), which is all that has been measured
-so far. Every unit is above 90 % there. The cover points
+The figures below come from the 22 ``ci`` runs of the K_MAX 8 build and
+the four of ``k8macro`` (``COVERAGE=1 python3 dv/regress.py --tb-only
+--build k8``, the same for ``k8macro``, then ``make coverage
+COVERAGE_BUILDS="k8 k8macro"``), which is all that has been measured so
+far. Every unit is above 90 % there. The cover points
 ``outcome_timebase_jump``, ``record_phase_0``, ``out_mask_13``,
 ``k_9_to_16`` and ``k_17_to_32`` are hit only by runs of the other builds
 (the default-build ``timebase_jump``, ``rings`` and ``out_masks`` tests, and
@@ -1007,8 +1010,8 @@ been measured yet.
      - 155 of 161 (96.3 %)
      - 9
    * - common and top
-     - 25 of 25
-     - 50 of 50
+     - 57 of 57
+     - 100 of 100
      - 0
 
 The only exclusions are functions that compute localparams
@@ -1024,6 +1027,45 @@ msv_dcsec_lane, the shift clamp of msv_ubuild_pack and four register reads
 of msv_regs (the timebase jump values, which the default-build
 ``timebase_jump`` test reads). No test was added for them yet. They are
 listed in ``build/coverage/holes.txt`` by the target.
+
+As an estimate of what the other builds add, the directed tests that CI
+runs on the default build only (``single`` to ``slow_writes`` and the
+``s1`` to ``s6`` tests, 21 runs of the ``full`` tier of K_MAX 8) were run
+instrumented on K_MAX 8 as well. With them 20 points stay open, msv_regs
+and msv_dma reach 100 % of their lines, and every cover point but
+``k_9_to_16`` and ``k_17_to_32`` is hit. Those two need a build of K_MAX 16
+or 32, which CI has.
+
+The overhead was measured on the K_MAX 8 testbench while the machine was
+shared (load between 16 and 28 on eight cores), with no compiler cache.
+The CPU times are the better guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K_MAX 8 testbench
+     - Plain
+     - Instrumented
+   * - Build, CPU time (user and system)
+     - 456 s (one compile job)
+     - 621 s (two compile jobs)
+   * - Build, largest process
+     - 0.39 GB
+     - 1.12 GB (Verilator on the library)
+   * - ``random`` seed 1 ``+JOBS=12``, CPU time
+     - 7.3 s
+     - 12.4 s
+   * - ``corners`` seed 1, CPU time
+     - 13.8 s
+     - 26.6 s
+   * - ``u_int16`` seed 1, CPU time
+     - 9.5 s
+     - 13.7 s
+
+So an instrumented build costs about a third more CPU time, and a run
+1.4 to 1.9 times as much, most of it in the counters of the lane blocks.
+The default build was not built instrumented here, so its figures are
+open.
 
 Compiler cache
 ~~~~~~~~~~~~~~

@@ -16,9 +16,10 @@ TB_CHECKERS ?= all
 TB_CHECKER_FILES := $(if $(filter all,$(TB_CHECKERS)),$(filter-out rtl/dc/msv_dcvec_undo_chk.sv,$(CHECKERS)))
 
 # COVERAGE=1 builds the design with line coverage and the testbench with its covergroups, in a
-# folder of its own, and every run writes its data to build/coverage/tb/<build>
+# folder of its own, and every run writes its data to build/coverage/tb/<build>. A list in
+# COVERAGE_BUILDS instruments those builds only.
 COVERAGE ?= 0
-TB_COVERAGE := $(filter 1,$(COVERAGE))
+TB_COVERAGE := $(if $(filter 1,$(COVERAGE)),$(if $(strip $(COVERAGE_BUILDS)),$(filter $(BUILD),$(COVERAGE_BUILDS)),1))
 TB_NAME := $(BUILD)$(if $(TB_CHECKER_FILES),,_nocheckers)
 TB_BUILD := build/tb/$(TB_NAME)$(if $(TB_COVERAGE),_cov)
 TB_LOGS := build/tb/$(TB_NAME)/logs
