@@ -92,22 +92,13 @@ class msv_tb_schedule;
     return sizes.size();
   endfunction
 
-  // Every full share of five bursts waits for a response, so an allowance above 448 is booked
-  // once more for every five bursts after the first five. Formed at full width.
-  static function longint bound_of(int bursts, longint allow);
-    longint extra;
-    extra = (allow > 448) ? allow - 448 : 0;
-    return 112 * longint'(bursts) + allow + longint'((bursts - 1) / 5) * extra;
-  endfunction
-
   function longint drain_bound(msv_tb_job job, int kind);
-    return bound_of(export_bursts(job, kind), longint'(write_allow));
+    return 112 * export_bursts(job, kind) + write_allow;
   endfunction
 
   // The bound as admission took it, with the WRITE_ALLOW that the job read at its check
   function longint admitted_drain_bound(msv_tb_job job, int kind);
-    return bound_of(export_bursts(job, kind),
-                    (job.write_allow >= 0) ? job.write_allow : longint'(write_allow));
+    return 112 * export_bursts(job, kind) + ((job.write_allow >= 0) ? job.write_allow : write_allow);
   endfunction
 
   // Σ and V share one bank, so their beats are counted together
