@@ -147,8 +147,9 @@ Every burst is INCR with ``axsize`` 5 (32 bytes a beat), ``axlock`` 0,
      - AW ID 0
      - Bursts of at most 16 beats
 
-At most 16 read bursts and 32 write bursts are outstanding, the write
-bursts in fixed shares per export bank (section Exports). Responses of
+At most 16 read bursts and 42 write bursts are outstanding, the write
+bursts in fixed shares per export bank and bursts of stopped exports
+(section Exports). Responses of
 one ID return in order as AXI requires, and the block relies on it. Read data of the two IDs
 may interleave beat by beat. The block always accepts read data and write
 responses (``axi_rready`` and ``axi_bready`` are high outside reset). Write data of a burst follows its address in
@@ -204,9 +205,10 @@ header ``sw/msv_regs.h`` gives the same map.
      - WRITE_ALLOW
      - RW
      - 256
-     - Write-latency allowance added to every export drain bound, read
-       by each job when its admission check begins. The bound is formed
-       at full width and never wraps
+     - Write-latency allowance of every export drain bound (section
+       Admission), read by each job when its admission check begins.
+       Every value is legal. The bound is formed at full width and never
+       wraps
    * - 0x01C
      - TRUNC_FRAC
      - RW
@@ -626,17 +628,25 @@ Admission
   An admitted job reserves every stage and engine up to its scheduled
   finish there, its granules, and each export bank it requests from the
   producer's start to the producer's finish plus the drain bound
-  ``D = 112 × N + WRITE_ALLOW``, where N is the number of write bursts
-  that the write port forms for the export (section Exports). The 112
-  cycles a burst cover both waits of the write port. A burst ends at most
-  98 cycles after the burst before it, or 102 cycles after its bank joins
-  the round, and a bank that holds all five of its write tracker entries
-  waits at most 450 cycles for one while write responses come within 448
-  cycles, so five consecutive bursts of an export take at most 552 of the
-  560 cycles booked for them. SIGMA and V
-  share one bank, so its N counts the bursts of both that the job
+
+  ``D = 112 × N + WRITE_ALLOW + ⌊(N − 1)/5⌋ × max(0, WRITE_ALLOW − 448)``
+
+  where N is the number of write bursts that the write port forms for the
+  export (section Exports). The 112 cycles a burst cover both waits of the
+  write port. A burst ends at most 98 cycles after the burst before it, or
+  102 cycles after its bank joins the round. A bank that holds all five of
+  its write tracker entries waits for the response of the oldest, and
+  rejoins two cycles after it. With responses that come within 448 cycles,
+  five consecutive bursts of an export therefore take at most 552 of the
+  560 cycles booked for them. A WRITE_ALLOW above 448 allows slower
+  responses, and every full share of five bursts then waits up to
+  WRITE_ALLOW − 448 cycles longer, which the last term books for every
+  burst after the first five, once per five bursts. For example, N = 11
+  with WRITE_ALLOW 1,000 gives D = 1,232 + 1,000 + 2 × 552 = 3,336. SIGMA
+  and V share one bank, so its N counts the bursts of both that the job
   requests (T = 13 and K = 16 with a 4 KB-aligned ``sv_addr`` give one Σ
-  burst and 13 V bursts, N = 14 and D = 1,568 + WRITE_ALLOW).
+  burst and 13 V bursts, N = 14 and D = 1,568 + WRITE_ALLOW at a
+  WRITE_ALLOW of 448 or less).
   Reservations are kept on an internal cycle counter, not on the
   timebase.
 
@@ -709,49 +719,70 @@ concurrent jobs whose areas overlap therefore cannot be told apart at the
 port, and the end of each is then known only within the bounds above.
 
 A burst is outstanding from its grant to the handshake of its write
-response. At most 32 write bursts are outstanding, in fixed shares of the
-write tracker: each export bank may hold five and the records two. A burst
-holds an entry of its requester's share from the cycle after its grant,
-which comes before its address handshake, through the cycle after the
-handshake of its response. A requester whose whole share is in use
-therefore leaves the round and joins it again two cycles after the
-response of its oldest burst. A bank never waits for a tracker entry that
-another bank holds. Every write carries AW ID 0, however, so responses
-return in issue order over all banks, and a slow response also delays the
-responses of every burst issued after it. We take the response latency L
-of a burst from the handshake of its last beat to the handshake of its
-response at the port, including any wait behind older responses.
+response. The write tracker has fixed shares: each export bank may hold
+five outstanding bursts and the records two. A burst holds an entry of its
+requester's share from the cycle after its grant, which comes before its
+address handshake, through the cycle after the handshake of its response.
+A requester whose whole share is in use therefore leaves the round and
+joins it again two cycles after the response of its oldest burst. A bank
+never waits for a tracker entry that another bank holds. Every write
+carries AW ID 0, however, so responses return in issue order over all
+banks, and a slow response also delays the responses of every burst
+issued after it. We take the response latency L of a burst from the
+handshake of its last beat to the handshake of its response at the port,
+including any wait behind older responses.
 
-The share belongs to the bank, not to one export. The bursts of a stopped
-export keep their entries until their responses arrive, and the next
-export of that bank waits for them as for its own. That export can then
-carry WRITE_OVERRUN itself, even when its own responses come in time.
-The write port also holds at most eight exports, so a request can wait
-for a place while three or more stopped exports still wait for
-responses.
+An export that is stopped at its reservation end (see below) gives its
+bank's share back in the cycle of the stop. Its bursts still outstanding
+are then tracked outside the shares until their responses arrive, so the
+next export of that bank has all five entries from its request. Each of
+the write port's eight export places holds at most five outstanding
+bursts, so at most 40 export bursts and 42 write bursts in all are
+outstanding. A stopped export delays the next export of its bank only
+through the response order: a response of the new export that waits
+behind an older one counts that wait in its L, like a wait behind any
+other bank.
 
-The drain bound holds for an export when no stopped export has write
-bursts outstanding at its request and, from the request until its last
-response, ``axi_awready`` and ``axi_wready`` are high and every write
-response on the port arrives with L no larger than WRITE_ALLOW and 448.
+A stopped export keeps its place until its responses have arrived, and
+the place is free from the third cycle after the response of its last
+granted burst at the earliest. A bank has at most one export that has not
+been stopped, so a request finds a free place unless three or more stopped
+exports still hold places. Requests go to the write port one at a time,
+so a request that waits for a place also holds back the requests of other
+banks behind it.
+
+The drain bound holds for an export when its request and those pending
+ahead of it find a free place, and, from its request until its last
+response, ``axi_awready`` and ``axi_wready`` are high and the write
+response of each of its own bursts arrives with L no larger than
+WRITE_ALLOW. Responses of other exports, stopped ones included, do not
+enter the condition except through the wait they add to its own L.
 Counted from the cycle in which the export joins the round, burst j then
 sends its last beat no later than E(j), where E(1) = 102,
 E(j) = E(j − 1) + 98 for 2 ≤ j ≤ 5, and
-E(j) = max(E(j − 1) + 98, E(j − 5) + 552) for j > 5, since burst j waits
-at most 448 + 2 cycles for the entry of burst j − 5 and then rejoins with
-a turn of 102. This gives E(5k + r) = 98 × r + 4 + 552 × k ≤ 112 × j − 10
-for 1 ≤ r ≤ 5. The export joins the round at most seven cycles after the
-producer's finish, so its last response arrives by the finish plus
-112 × N − 3 + WRITE_ALLOW, which is F − 3, the latest response that
-still completes the export (see below). There is no further margin. At the
-reset value of 256, memory that answers every write within 256 cycles
-with ``axi_awready`` and ``axi_wready`` high never causes WRITE_OVERRUN.
+E(j) = max(E(j − 1) + 98, E(j − 5) + 104 + max(L, 448)) for j > 5,
+with L the largest latency of its responses, since burst j waits for the
+response of burst j − 5 and two cycles more for its entry and then
+rejoins with a turn of 102. The largest latency of 448 or less gives
+E(5k + r) = 98 × r + 4 + 552 × k for 1 ≤ r ≤ 5, which is at most
+112 × j − 10. A larger one gives
+E(5k + r) = 98 × r + 4 + (L + 104) × k. The export joins the round at
+most seven cycles after the producer's finish, so its last response
+arrives by the finish plus 7 + E(N) + L, which is no later than F − 3,
+the latest response that still completes the export (see below). For
+N = 1 with L equal to WRITE_ALLOW there is no further margin. At the reset
+value of 256, memory that answers every write within 256 cycles with
+``axi_awready`` and ``axi_wready`` high never causes WRITE_OVERRUN. At
+WRITE_ALLOW 1,000, memory that answers within 1,000 cycles never causes
+it either.
+
 ``make dma-share`` checks every turn against 102 and 98 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
 and three cycles, for responses after 11 to 601 cycles, including 448 and
-449, and with WRITE_ALLOW 449 and 1,000. Its runs with ``axi_awready`` or
-``axi_wready`` high in half of the cycles check only the shares and the
-export ends.
+449, with WRITE_ALLOW 256, 448, 449 and 1,000, and checks that no export
+overruns while its responses come within WRITE_ALLOW. Its runs with
+``axi_awready`` or ``axi_wready`` high in half of the cycles check the
+shares, the export ends and the data written.
 
 An export that misses this condition can still be open at its
 reservation end F, and it is then stopped there as described below. No
@@ -1086,6 +1117,11 @@ Concurrent events
        burst
    * - Export request on a bank whose stopped export still has write
        bursts outstanding
-     - The old bursts hold the bank's tracker share until their
-       responses arrive. The new export waits for them and can carry
-       WRITE_OVERRUN
+     - The new export has the whole share of the bank. Its responses
+       follow the old ones in issue order, and it carries WRITE_OVERRUN
+       only when its own responses miss the drain bound's condition
+       (section Exports)
+   * - Export request while three or more stopped exports hold places
+       of the write port
+     - The request waits for a place, and the drain bound does not hold
+       for it. It can carry WRITE_OVERRUN
