@@ -206,9 +206,10 @@ header ``sw/msv_regs.h`` gives the same map.
      - RW
      - 256
      - Write-latency allowance of every export drain bound (section
-       Admission), read by each job when its admission check begins.
-       Every value is legal. The bound is formed at full width and never
-       wraps
+       Admission), bits 31:0, read by each job when its admission check
+       begins. Every value is legal and reads back as written. The bound
+       is formed with 40 bits and added to the 64-bit internal cycle
+       counter, so it never wraps
    * - 0x01C
      - TRUNC_FRAC
      - RW
@@ -683,16 +684,21 @@ buffer, so W has no idle cycle between bursts. Once a requester has joined
 the round, no other requester gets a second burst before it gets one.
 
 A requester joins the round in the cycle in which it has a burst to send
-and a free entry of its write tracker share. The export is requested
-from the write port two cycles after the producer's finish, and it joins
-the round in the next cycle. Requests go out one a cycle, the pending one
-of the lowest kind first (GRAM, then SIGMA and V, then U), except that a
-request is not repeated in the cycle in which it is presented. Producers
-of several kinds that finish in one cycle are therefore requested two
-cycles apart. For finishes one cycle apart, the later one is requested
-two cycles after its own finish when it is of a lower kind (U at t, GRAM
-at t + 1, requests in t + 2 and t + 3), and one cycle later otherwise
-(GRAM at t, U at t + 1, requests in t + 2 and t + 4). An export joins the
+and a free entry of its write tracker share. The write port holds up to
+eight exports, one in each of its places, and exports are requested from
+it one at a time. The export is requested two cycles after the producer's
+finish. When a place is free the write port takes the request in that
+cycle, and the export joins the round in the next cycle. Requests are
+presented one a cycle, the pending one of the lowest kind first (GRAM,
+then SIGMA and V, then U), except that a request is not repeated in the
+cycle in which it is presented. A presented request stays presented until
+the write port takes it, so a request that waits for a place holds back
+every later request, whatever its kind. Producers of several kinds that
+finish in one cycle are requested two cycles apart. For finishes one cycle
+apart, the later one is requested two cycles after its own finish when it
+is of a lower kind (U at t, GRAM at t + 1, requests in t + 2 and t + 3),
+and one cycle later otherwise (GRAM at t, U at t + 1, requests in t + 2
+and t + 4). When every request finds a free place, an export joins the
 round at most seven cycles after its producer's finish.
 
 With ``axi_awready`` and ``axi_wready`` high, a requester's burst sends
@@ -738,25 +744,36 @@ are then tracked outside the shares until their responses arrive, so the
 next export of that bank has all five entries from its request. Each of
 the write port's eight export places holds at most five outstanding
 bursts, so at most 40 export bursts and 42 write bursts in all are
-outstanding. A stopped export delays the next export of its bank only
-through the response order: a response of the new export that waits
-behind an older one counts that wait in its L, like a wait behind any
-other bank.
+outstanding. A stopped export delays the next export of its bank in two
+ways only. A response of the new export that waits behind an older one
+counts that wait in its L, like a wait behind any other bank, and the
+stopped export holds a place until its responses have arrived.
 
-A stopped export keeps its place until its responses have arrived, and
-the place is free from the third cycle after the response of its last
-granted burst at the earliest. A bank has at most one export that has not
-been stopped, so a request finds a free place unless three or more stopped
-exports still hold places. Requests go to the write port one at a time,
-so a request that waits for a place also holds back the requests of other
-banks behind it.
+The place of an export is free in the third cycle after the write
+response of its last granted burst, and a request presented in that cycle
+takes it. An export stopped at F that never had a burst granted frees its
+place in F + 2, and one stopped with bursts still to grant frees it no
+earlier than F + 2. The write port answers one export a cycle, and an
+export whose end is a write response goes first, so an export that frees
+its place without a response after F takes one cycle longer for each
+other export that answers in the same cycle. A bank has at most one export
+that has not been stopped, so a request waits for a place only while all
+eight places are held, which needs three or more stopped exports that
+still hold theirs. A request that is still waiting at its own reservation
+end F is flagged and ends at F as described below. It stays presented,
+takes the next place that frees, and its export is stopped in the next
+cycle with no burst granted, so that place is free again two cycles after
+the stop.
 
-The drain bound holds for an export when its request and those pending
-ahead of it find a free place, and, from its request until its last
-response, ``axi_awready`` and ``axi_wready`` are high and the write
-response of each of its own bursts arrives with L no larger than
-WRITE_ALLOW. Responses of other exports, stopped ones included, do not
-enter the condition except through the wait they add to its own L.
+The drain bound holds for an export when no request waits for a place
+from its producer's finish until the write port takes its request, and,
+from its request until its last response, ``axi_awready`` and
+``axi_wready`` are high and the write response of each of its own bursts
+arrives with L no larger than the WRITE_ALLOW that its job read at its
+admission check. Responses of other exports, stopped ones included, do not
+enter the condition except through the wait they add to its own L. Note
+that L is at least one cycle, so at WRITE_ALLOW 0 no export has this
+guarantee.
 Counted from the cycle in which the export joins the round, burst j then
 sends its last beat no later than E(j), where E(1) = 102,
 E(j) = E(j − 1) + 98 for 2 ≤ j ≤ 5, and
@@ -770,11 +787,12 @@ E(5k + r) = 98 × r + 4 + (L + 104) × k. The export joins the round at
 most seven cycles after the producer's finish, so its last response
 arrives by the finish plus 7 + E(N) + L, which is no later than F − 3,
 the latest response that still completes the export (see below). For
-N = 1 with L equal to WRITE_ALLOW there is no further margin. At the reset
-value of 256, memory that answers every write within 256 cycles with
-``axi_awready`` and ``axi_wready`` high never causes WRITE_OVERRUN. At
-WRITE_ALLOW 1,000, memory that answers within 1,000 cycles never causes
-it either.
+N = 1 with L equal to WRITE_ALLOW there is no further margin. When every
+job was admitted with the reset value of 256, memory that answers every
+write within 256 cycles with ``axi_awready`` and ``axi_wready`` high
+never causes WRITE_OVERRUN, because no export is then stopped and no
+request waits for a place. The same holds for WRITE_ALLOW 1,000 and
+memory that answers within 1,000 cycles.
 
 ``make dma-share`` checks every turn against 102 and 98 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
@@ -788,10 +806,10 @@ An export that misses this condition can still be open at its
 reservation end F, and it is then stopped there as described below. No
 burst of it is granted from F on. Every burst granted before F is issued,
 also a burst granted in F − 1, whose address handshake comes in F or
-later, because a raised ``axi_awvalid`` is never withdrawn. Every beat of
-the export that is read from the export buffer in F or later carries
-WSTRB low, and only beats read up to F − 1, which hold the job's own
-data, are written. A burst granted in F − 1 is therefore written whole
+later, because a raised ``axi_awvalid`` is never withdrawn. A beat of
+the export that would be read from the export buffer in F or later is not
+read and is sent with zero data and WSTRB low, and only beats read up to
+F − 1, which hold the job's own data, are written. A burst granted in F − 1 is therefore written whole
 with WSTRB low. At F at most 21 beats of the write port are still to be
 sent: the last beat of the burst on its way to W, one whole burst
 granted behind it and up to four beats in the output queue. With
@@ -821,11 +839,14 @@ banks reach their reservation ends in the same cycle, and no beat of it
 carries data of a newer job. Its end is the later, in cycles, of F and
 the cycle of the write response of its last granted burst. An export
 that was stopped before any burst of it was granted therefore ends
-exactly at F. wb_time takes the timebase of the end cycle. That is the
-producer's finish plus D on the timebase unless a timebase jump is seen
-in a cycle after the finish up to and including the end cycle (F
-included). After a backward jump wb_time can therefore be below
-finish_time. For example, a Gram export at K = 12 (20 beats) at a 4
+exactly at F. wb_time takes the timebase of the end cycle. For an export
+that ends at F that is the producer's finish plus D on the timebase, and
+for one that ends later it is the timebase of the cycle of its last
+write response, unless a timebase jump is seen in a cycle after the
+finish up to and including the end cycle (F included). Of the exports of
+a job, the one that ends last in cycles gives wb_time, even when a
+backward jump between two ends gives it the lower timebase. After a
+backward jump wb_time can therefore be below finish_time. For example, a Gram export at K = 12 (20 beats) at a 4
 KB-aligned ``gram_addr`` with WRITE_ALLOW 256 ends 480 cycles after stage
 1 finished if the write port never served it.
 
@@ -1119,9 +1140,10 @@ Concurrent events
        bursts outstanding
      - The new export has the whole share of the bank. Its responses
        follow the old ones in issue order, and it carries WRITE_OVERRUN
-       only when its own responses miss the drain bound's condition
-       (section Exports)
-   * - Export request while three or more stopped exports hold places
-       of the write port
-     - The request waits for a place, and the drain bound does not hold
-       for it. It can carry WRITE_OVERRUN
+       only when it misses the drain bound's condition (a place for its
+       request, the ready signals, or its own L)
+   * - Export request while all eight places of the write port are held
+       (three or more of them by stopped exports)
+     - The request waits for a place, and so do the requests behind it.
+       The drain bound does not hold for any of them, and each can carry
+       WRITE_OVERRUN

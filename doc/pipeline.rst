@@ -51,7 +51,11 @@ engine is ``job_engine(job)`` and the engine's output bank is
 The producer writes a job's data only while it holds the job, and every
 write happens before its output pulse. The consumer reads the bank only
 while it holds the job. Admission makes these windows of one bank disjoint,
-which is what lets the buffers go without any lock or handshake.
+which is what lets the buffers go without any lock or handshake. An export
+buffer is read by msv_dma up to the cycle before the bank's reservation
+end F, in which the next job's producer may start on it. Beats of an export
+stopped at F that are sent from F on carry zero data with WSTRB low and are
+never read from the buffer (Interface, section Exports).
 
 .. list-table::
    :header-rows: 1
