@@ -1,9 +1,10 @@
 // Schedule calculator: stage starts, finishes and export bank ends of one job.
 // The stage latencies come from the msv_sched_pkg functions, and the sums are split
-// over five register stages so no add chain is longer than two 64-bit adds.
+// over five register stages so no stage adds more than four operands.
 // The drain bound of a bank counts the write bursts of its export. We find the page offset of
 // every column in parallel in the first stage, and count the columns that a 4 KB boundary
-// splits in the second.
+// splits in the second. A write allowance above the share latency is booked again for every
+// full share of five bursts behind the first five.
 module msv_cmd_calc
   import msv_pkg::*;
   import msv_sched_pkg::*;
@@ -25,6 +26,17 @@ module msv_cmd_calc
   localparam int unsigned OFFSET_W = 40;
   localparam int unsigned LEAD_MARGIN = 32;
 
+  // Rounds times the excess allowance, one shifted copy per bit of the rounds
+  function automatic logic [OFFSET_W-1:0] share_extra(input logic [SHARE_ROUNDS_W-1:0] rounds,
+                                                      input logic [OFFSET_W-1:0] excess);
+    logic [OFFSET_W-1:0] sum;
+    sum = '0;
+    for (int unsigned i = 0; i < SHARE_ROUNDS_W; i++) begin
+      if (rounds[i]) sum = sum + (excess << i);
+    end
+    return sum;
+  endfunction
+
   typedef struct packed {
     logic [CYCLE_W-1:0] release_time;
     logic [OFFSET_W-1:0] lat1;
@@ -34,6 +46,7 @@ module msv_cmd_calc
     logic [OFFSET_W-1:0] lat5;
     logic [OFFSET_W-1:0] prefetch_allow;
     logic [OFFSET_W-1:0] write_allow;
+    logic [OFFSET_W-1:0] write_excess;
     logic [SEGMENT_BEATS_W-1:0] gram_beats;
     logic [WRITE_PAGE_W-1:0] gram_offset;
     logic sigma_split;
@@ -58,9 +71,13 @@ module msv_cmd_calc
     logic [OFFSET_W-1:0] off_finish;
     logic [OFFSET_W-1:0] prefetch_allow;
     logic [OFFSET_W-1:0] write_allow;
+    logic [OFFSET_W-1:0] write_excess;
     logic [BURSTS_W-1:0] gram_bursts;
     logic [BURSTS_W-1:0] sv_bursts;
     logic [BURSTS_W-1:0] u_bursts;
+    logic [SHARE_ROUNDS_W-1:0] gram_rounds;
+    logic [SHARE_ROUNDS_W-1:0] sv_rounds;
+    logic [SHARE_ROUNDS_W-1:0] u_rounds;
     logic [2:0] granules;
     logic want_gram;
     logic want_sv;
@@ -77,6 +94,9 @@ module msv_cmd_calc
     logic [OFFSET_W-1:0] drain_gram;
     logic [OFFSET_W-1:0] drain_sv;
     logic [OFFSET_W-1:0] drain_u;
+    logic [OFFSET_W-1:0] extra_gram;
+    logic [OFFSET_W-1:0] extra_sv;
+    logic [OFFSET_W-1:0] extra_u;
     logic [OFFSET_W-1:0] prefetch_allow;
     logic [2:0] granules;
     logic want_gram;
@@ -92,6 +112,7 @@ module msv_cmd_calc
   logic [CYCLE_W-1:0] release_s1;
   logic [OFFSET_W-1:0] prefetch_allow_s1;
   logic [OFFSET_W-1:0] write_allow_s1;
+  logic [OFFSET_W-1:0] write_excess_s1;
   logic [SEGMENT_BEATS_W-1:0] sigma_beats_s1;
   logic [SEGMENT_BEATS_W-1:0] v_beats_s1;
   logic [SEGMENT_BEATS_W-1:0] u_beats_s1;
@@ -132,6 +153,10 @@ module msv_cmd_calc
       write_allow_s1 <= OFFSET_W'(admit_calc_write_allow);
     end
   end
+
+  // Allowance beyond the share latency
+  assign write_excess_s1 = (write_allow_s1 > OFFSET_W'(SHARE_LATENCY)) ?
+      write_allow_s1 - OFFSET_W'(SHARE_LATENCY) : '0;
 
   // Export segments
   assign sigma_beats_s1 = SEGMENT_BEATS_W'((desc_s1.t + 8'd3) >> 2);
@@ -178,6 +203,7 @@ module msv_cmd_calc
       lat_s2.lat5 <= OFFSET_W'(lat_ub(m, k, t));
       lat_s2.prefetch_allow <= prefetch_allow_s1;
       lat_s2.write_allow <= write_allow_s1;
+      lat_s2.write_excess <= write_excess_s1;
       lat_s2.gram_beats <= SEGMENT_BEATS_W'(beats_gram(desc_s1.k));
       lat_s2.gram_offset <= desc_s1.gram_addr[WRITE_PAGE_LSB+:WRITE_PAGE_W];
       lat_s2.sigma_split <= page_split(sigma_offset_s1, sigma_beats_s1);
@@ -222,9 +248,13 @@ module msv_cmd_calc
       part_s3.off_finish <= lat_s2.lat5;
       part_s3.prefetch_allow <= lat_s2.prefetch_allow;
       part_s3.write_allow <= lat_s2.write_allow;
+      part_s3.write_excess <= lat_s2.write_excess;
       part_s3.gram_bursts <= gram_bursts_s2;
       part_s3.sv_bursts <= sv_bursts_s2;
       part_s3.u_bursts <= u_bursts_s2;
+      part_s3.gram_rounds <= share_rounds(gram_bursts_s2);
+      part_s3.sv_rounds <= share_rounds(sv_bursts_s2);
+      part_s3.u_rounds <= share_rounds(u_bursts_s2);
       part_s3.granules <= lat_s2.granules;
       part_s3.want_gram <= lat_s2.want_gram;
       part_s3.want_sv <= lat_s2.want_sigma || lat_s2.want_v;
@@ -244,6 +274,9 @@ module msv_cmd_calc
       off_s4.drain_gram <= OFFSET_W'(drain_cycles(part_s3.gram_bursts)) + part_s3.write_allow;
       off_s4.drain_sv <= OFFSET_W'(drain_cycles(part_s3.sv_bursts)) + part_s3.write_allow;
       off_s4.drain_u <= OFFSET_W'(drain_cycles(part_s3.u_bursts)) + part_s3.write_allow;
+      off_s4.extra_gram <= share_extra(part_s3.gram_rounds, part_s3.write_excess);
+      off_s4.extra_sv <= share_extra(part_s3.sv_rounds, part_s3.write_excess);
+      off_s4.extra_u <= share_extra(part_s3.u_rounds, part_s3.write_excess);
       off_s4.prefetch_allow <= part_s3.prefetch_allow;
       off_s4.granules <= part_s3.granules;
       off_s4.want_gram <= part_s3.want_gram;
@@ -263,9 +296,9 @@ module msv_cmd_calc
       sched_s5.stage4_start <= r + CYCLE_W'(off_s4.off4);
       sched_s5.stage5_start <= r + CYCLE_W'(off_s4.off5);
       sched_s5.stage5_finish <= r + CYCLE_W'(off_s4.off_finish);
-      sched_s5.gram_end <= r + CYCLE_W'(off_s4.off2 + off_s4.drain_gram);
-      sched_s5.sv_end <= r + CYCLE_W'(off_s4.off5 + off_s4.drain_sv);
-      sched_s5.u_end <= r + CYCLE_W'(off_s4.off_finish + off_s4.drain_u);
+      sched_s5.gram_end <= r + CYCLE_W'(off_s4.off2 + off_s4.drain_gram + off_s4.extra_gram);
+      sched_s5.sv_end <= r + CYCLE_W'(off_s4.off5 + off_s4.drain_sv + off_s4.extra_sv);
+      sched_s5.u_end <= r + CYCLE_W'(off_s4.off_finish + off_s4.drain_u + off_s4.extra_u);
       sched_s5.lead_limit <= r - CYCLE_W'(off_s4.prefetch_allow) - CYCLE_W'(LEAD_MARGIN);
       sched_s5.prefetch_limit <= r - CYCLE_W'(off_s4.prefetch_allow);
       sched_s5.granules <= off_s4.granules;

@@ -199,4 +199,17 @@ package msv_ctrl_pkg;
     return DRAIN_W'(bursts) * DRAIN_W'(DRAIN_PER_BURST);
   endfunction
 
+  // Full shares of five bursts behind the first five, floor((bursts - 1) / 5). The product with
+  // 205 and the shift by 10 divide by five exactly for every value below 1024.
+  localparam int unsigned SHARE_ROUNDS_W = 6;
+  localparam int unsigned SHARE_LATENCY = 448;
+
+  function automatic logic [SHARE_ROUNDS_W-1:0] share_rounds(input logic [BURSTS_W-1:0] bursts);
+    logic [  BURSTS_W-1:0] behind;
+    logic [BURSTS_W+8-1:0] scaled;
+    behind = (bursts == '0) ? '0 : bursts - BURSTS_W'(1);
+    scaled = (BURSTS_W + 8)'(behind) * (BURSTS_W + 8)'(205);
+    return SHARE_ROUNDS_W'(scaled >> 10);
+  endfunction
+
 endpackage
