@@ -219,18 +219,24 @@ module msv_dma_chk
   end
 
   // Tracker shares. A burst holds its requester's share from its grant until its response has
-  // been passed back to the scheduler, one cycle after it left the tracker, so the shares in use
-  // are the tracker entries plus the responses on their way.
+  // been passed back to the scheduler, one cycle after it left the tracker, or until its export
+  // is aborted. The shares in use and the bursts of aborted entries are the tracker entries
+  // plus the responses on their way.
   logic [WR_OUTSTANDING_W-1:0] shares_used;
   logic [WR_OUTSTANDING_W-1:0] bank_entries[WR_BANKS];
 
   always_comb begin
     shares_used = WR_OUTSTANDING_W'(record_inflight);
+    for (int e = 0; e < EXP_ENTRIES; e++) begin
+      if (entry_valid[e] && entry_aborted[e]) shares_used = shares_used + entry_inflight[e];
+    end
     for (int b = 0; b < WR_BANKS; b++) begin
       shares_used = shares_used + WR_OUTSTANDING_W'(bank_inflight[b]);
       bank_entries[b] = '0;
       for (int e = 0; e < EXP_ENTRIES; e++) begin
-        if (entry_valid[e] && (export_bank(entry_kind[e], entry_bank[e]) == WR_BANK_W'(b))) begin
+        logic open;
+        open = entry_valid[e] && !entry_aborted[e];
+        if (open && (export_bank(entry_kind[e], entry_bank[e]) == WR_BANK_W'(b))) begin
           bank_entries[b] = bank_entries[b] + entry_inflight[e];
         end
       end

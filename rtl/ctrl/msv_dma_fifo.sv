@@ -14,22 +14,27 @@ module msv_dma_fifo #(
     output logic [$clog2(DEPTH+1)-1:0] count
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
   logic [WIDTH-1:0] mem_data[DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
+  logic [PTR_W-1:0] wr_ptr_next;
+  logic [PTR_W-1:0] rd_ptr_next;
 
-  // Pointers wrap at DEPTH, which must be a power of two
+  // Pointers wrap at DEPTH
+  assign wr_ptr_next = (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + PTR_W'(1);
+  assign rd_ptr_next = (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + PTR_W'(1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr <= '0;
       rd_ptr <= '0;
       count  <= '0;
     end else begin
-      if (push_valid) wr_ptr <= wr_ptr + PTR_W'(1);
-      if (pop_valid) rd_ptr <= rd_ptr + PTR_W'(1);
+      if (push_valid) wr_ptr <= wr_ptr_next;
+      if (pop_valid) rd_ptr <= rd_ptr_next;
       if (push_valid != pop_valid) begin
         count <= push_valid ? count + COUNT_W'(1) : count - COUNT_W'(1);
       end
@@ -43,10 +48,5 @@ module msv_dma_fifo #(
   assign head_data = mem_data[rd_ptr];
   assign empty = (count == '0);
   assign full = (count == COUNT_W'(DEPTH));
-
-  // Elaboration guard
-  if ((1 << PTR_W) != DEPTH) begin : g_depth_check
-    $error("msv_dma_fifo DEPTH must be a power of two");
-  end
 
 endmodule

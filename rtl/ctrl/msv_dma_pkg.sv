@@ -21,13 +21,14 @@ package msv_dma_pkg;
 
   // Write bursts outstanding, as shares of the response tracker. Each export bank may hold five
   // and the records two, so a bank never waits for a tracker entry that another bank holds.
-  // Responses still come back in issue order over all banks.
+  // Responses still come back in issue order over all banks. Bursts of aborted exports leave
+  // the shares, so the tracker holds five for every export entry and the records' two.
   localparam int unsigned WR_BANKS = EXPORT_BANKS;
   localparam int unsigned WR_BANK_W = EXPORT_BANK_W;
   localparam int unsigned WR_BANK_SHARE = 5;
   localparam int unsigned WR_RECORD_SHARE = 2;
   localparam int unsigned WR_SHARE_W = $clog2(WR_BANK_SHARE + 1);
-  localparam int unsigned AXI_MAX_WRITES = WR_BANKS * WR_BANK_SHARE + WR_RECORD_SHARE;
+  localparam int unsigned AXI_MAX_WRITES = EXP_ENTRIES * WR_BANK_SHARE + WR_RECORD_SHARE;
   localparam int unsigned WR_OUTSTANDING_W = $clog2(AXI_MAX_WRITES + 1);
 
   // Responses

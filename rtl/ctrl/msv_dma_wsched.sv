@@ -4,8 +4,9 @@
 // inside a 4 KB page. The ready exports and the record slot are served round-robin, one burst
 // per grant. Every export bank may hold WR_BANK_SHARE write bursts outstanding, counted from the
 // grant, and the records WR_RECORD_SHARE, and a requester whose share is in use waits for its
-// oldest response. An entry answers once it has issued its last burst, or was aborted, and every
-// write response of its bursts has arrived. An aborted entry whose last write response came
+// oldest response. An aborted entry gives its bank's share back at the abort, so its late
+// responses never hold up the next export of the bank. An entry answers once it has issued its
+// last burst, or was aborted, and every write response of its bursts has arrived. An aborted entry whose last write response came
 // before the abort answers as stopped, because its end is the reservation end, which msv_cmd
 // aborts in that very cycle for every bank reaching it.
 module msv_dma_wsched
@@ -118,6 +119,7 @@ module msv_dma_wsched
   logic                                record_room;
   logic         [       WR_BANK_W-1:0] grant_bank;
   logic         [       WR_BANK_W-1:0] done_bank;
+  logic                                done_shared;
 
   // Intake closed in reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -297,17 +299,22 @@ module msv_dma_wsched
   assign done_bank = export_bank(
       entry[wr_wsched_done_entry].kind, entry[wr_wsched_done_entry].bank
   );
+  assign done_shared = !entry_aborted[wr_wsched_done_entry] &&
+      !entry_abort_hit[wr_wsched_done_entry];
 
   for (genvar b = 0; b < WR_BANKS; b++) begin : g_share
     logic bank_up;
     logic bank_down;
 
     assign bank_up = grant_any && !grant[REC_REQ] && (grant_bank == WR_BANK_W'(b));
-    assign bank_down = wr_wsched_done_valid && (done_bank == WR_BANK_W'(b));
+    assign bank_down = wr_wsched_done_valid && done_shared && (done_bank == WR_BANK_W'(b));
     assign bank_room[b] = bank_inflight[b] < WR_SHARE_W'(WR_BANK_SHARE);
 
+    // An abort stops every open entry of the bank, and none of them is granted in that cycle
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        bank_inflight[b] <= '0;
+      end else if (exp_abort_banks[b]) begin
         bank_inflight[b] <= '0;
       end else if (bank_up != bank_down) begin
         bank_inflight[b] <= bank_up ? bank_inflight[b] + WR_SHARE_W'(1)
