@@ -259,6 +259,8 @@ module msv_hh
   // A later update row reads only the lanes it writes back. Its lanes below the row are
   // the mirrored entries of earlier rows of the same update, and once a step is longer
   // than the update's write latency one of them is written in the cycle it would be read.
+  // A matrix-vector row reads only the lanes of the trailing block, the only ones the lane
+  // tree takes.
   logic [LANES-1:0] row_rd_lane_en;
 
   always_comb begin
@@ -266,6 +268,8 @@ module msv_hh
       row_rd_lane_en[lane] = 1'b1;
       if ((rd_token.kind == ROW_UPDATE) && !rd_token.first) begin
         row_rd_lane_en[lane] = (lane_t'(lane) >= rd_token.row) && (K_W'(lane) < job_k);
+      end else if (rd_token.kind == ROW_MATVEC) begin
+        row_rd_lane_en[lane] = lane_active[lane];
       end
     end
   end
