@@ -670,9 +670,9 @@
     e.stage4_start = e.stage3_start + CYCLE_W'(lat_dc(k, int'(d.iters)));
     e.stage5_start = e.stage4_start + CYCLE_W'(lat_back(k, t));
     e.stage5_finish = e.stage5_start + CYCLE_W'(lat_ub(m, k, t));
-    e.gram_end = e.stage2_start + CYCLE_W'(112 * desc_bursts(d, EXPORT_GRAM)) + CYCLE_W'(write_allow);
-    e.sv_end = e.stage5_start + CYCLE_W'(112 * desc_bursts(d, EXPORT_SV)) + CYCLE_W'(write_allow);
-    e.u_end = e.stage5_finish + CYCLE_W'(112 * desc_bursts(d, EXPORT_U)) + CYCLE_W'(write_allow);
+    e.gram_end = e.stage2_start + CYCLE_W'(spec_drain(desc_bursts(d, EXPORT_GRAM), write_allow));
+    e.sv_end = e.stage5_start + CYCLE_W'(spec_drain(desc_bursts(d, EXPORT_SV), write_allow));
+    e.u_end = e.stage5_finish + CYCLE_W'(spec_drain(desc_bursts(d, EXPORT_U), write_allow));
     e.lead_limit = r - CYCLE_W'(prefetch_allow) - CYCLE_W'(32);
     e.prefetch_limit = r - CYCLE_W'(prefetch_allow);
     e.granules = 3'((m + GRANULE_ROWS - 1) / GRANULE_ROWS);
@@ -712,7 +712,7 @@
           d.u_stride = 32 * (ceil_div((d.u_int16 ? 4 : 8) * m, 32) + $urandom_range(0, 160));
           r = {$urandom, $urandom};
           prefetch_allow = $urandom_range(0, 1 << 20);
-          write_allow = $urandom_range(0, 1 << 20);
+          write_allow = (jobs % 8 == 0) ? $urandom : $urandom_range(0, 1 << 20);
           expected.push_back(expected_sched(d, r, prefetch_allow, write_allow));
           @(posedge clk);
           sweep_valid <= 1'b1;
@@ -757,9 +757,11 @@
   endfunction
 
   task automatic burst_case(input string name, input msv_export_e kind, input msv_desc_t d,
-                            input longint unsigned bursts);
+                            input longint unsigned bursts, input logic [31:0] write_allow = 256,
+                            input longint unsigned want = 0);
     logic [CYCLE_W-1:0] drain_seen;
     msv_sched_t seen;
+    if (want == 0) want = 112 * bursts + longint'(write_allow);
     check(desc_bursts(d, kind) == bursts, $sformatf(
           "%s: reference counts %0d bursts, the rule gives %0d", name, desc_bursts(d, kind),
           bursts));
@@ -769,7 +771,7 @@
     sweep_desc <= d;
     sweep_release <= 64'd100_000;
     sweep_prefetch_allow <= 32'd1024;
-    sweep_write_allow <= 32'd256;
+    sweep_write_allow <= write_allow;
     @(posedge clk);
     sweep_valid <= 1'b0;
     wait_cycles(8);
@@ -780,8 +782,8 @@
       EXPORT_SV: drain_seen = seen.sv_end - seen.stage5_start;
       default: drain_seen = seen.u_end - seen.stage5_finish;
     endcase
-    check(drain_seen == CYCLE_W'(112 * bursts + 256), $sformatf(
-          "%s: drain bound %0d expected %0d", name, drain_seen, 112 * bursts + 256));
+    check(drain_seen == CYCLE_W'(want), $sformatf(
+          "%s: drain bound %0d expected %0d", name, drain_seen, want));
   endtask
 
   task automatic test_calc_bursts();
@@ -841,6 +843,28 @@
     // SV and U banks with neither export requested still add WRITE_ALLOW
     d = burst_desc(16, 16, 3, 4'h8, 1'b0);
     burst_case("no SIGMA and no V", EXPORT_SV, d, 0);
+
+    // WRITE_ALLOW at 448, one above and at its largest value, with the bounds worked by hand.
+    // 14 bursts hold two full shares behind the first five, 6 bursts one and 5 bursts none.
+    d = burst_desc(16, 16, 13, 4'h3, 1'b0);
+    burst_case("14 bursts, allowance 448", EXPORT_SV, d, 14, 448, 2016);
+    burst_case("14 bursts, allowance 449", EXPORT_SV, d, 14, 449, 2019);
+    burst_case("14 bursts, largest allowance", EXPORT_SV, d, 14, 32'hFFFF_FFFF, 64'd12884902557);
+    d = burst_desc(16, 16, 5, 4'h3, 1'b0);
+    burst_case("6 bursts, no allowance", EXPORT_SV, d, 6, 0, 672);
+    burst_case("6 bursts, allowance 448", EXPORT_SV, d, 6, 448, 1120);
+    burst_case("6 bursts, allowance 449", EXPORT_SV, d, 6, 449, 1122);
+    burst_case("6 bursts, largest allowance", EXPORT_SV, d, 6, 32'hFFFF_FFFF, 64'd8589934814);
+    d = burst_desc(16, 16, 4, 4'h3, 1'b0);
+    burst_case("5 bursts, largest allowance", EXPORT_SV, d, 5, 32'hFFFF_FFFF, 64'd4294967855);
+    d = burst_desc(128, 32, 32, 4'h4, 1'b0);
+    d.u_stride = 1024;
+    if (M_MAX >= 128 && K_MAX >= 32) begin
+      burst_case("64 bursts, largest allowance", EXPORT_U, d, 64, 32'hFFFF_FFFF,
+                 64'd55834576627);
+    end
+    burst_case("1,000 allowance, example of the specification", EXPORT_SV,
+               burst_desc(16, 16, 10, 4'h3, 1'b0), 11, 1000, 3336);
   endtask
 
   // Three jobs on ring 0 whose third one is bound by the bank reservation of the first, and

@@ -146,6 +146,50 @@
     review_stop_aborted = 1'b0;
   endtask
 
+  // wb_time of two exports that both end on a write response, with a backward jump between
+  // the Gram export's end and the U export's end, or in the cycle after the U export's last
+  // B handshake, while its response is still on the way to msv_cmd. The U export ends later
+  // in cycles, so wb_time is the timebase of its B handshake, below that of the Gram end.
+  task automatic test_wb_jump_responses(input bit in_delay);
+    job_desc_t d;
+    msv_record_t rec;
+    longint unsigned r;
+    longint unsigned expected;
+    longint signed size;
+    string name;
+    name = in_delay ? "wb jump, in the response delay" : "wb jump, two responses";
+    d = review_job(720 + 32'(in_delay), 16, 4, 1, 4'b1100);
+    @(negedge clk);
+    tb_step_once = 100000;
+    wait_cycles(2);
+    ring_setup(0);
+    r = timebase + 3000;
+    d.release_time = r;
+    size = -longint'(total_lat(d) + 2000);
+    post(0, d);
+    wait (exp_rsp_log.size() == 1);
+    if (in_delay) begin
+      do @(negedge clk); while (exp_b_tb.size() < 2);
+    end else begin
+      wait_cycles(10);
+      @(negedge clk);
+    end
+    tb_step_once = size + 1;
+    take_record(rec, 40000);
+    expected = 0;
+    if (review_rsp_index(EXPORT_U) == 1 && review_rsp_index(EXPORT_GRAM) == 0) begin
+      expected = exp_b_tb[1];
+      check(exp_b_tb[1] < exp_b_tb[0], {name, ": U end below the Gram end on the timebase"});
+    end else begin
+      check(0, {name, ": Gram answered first, then U"});
+    end
+    check(rec.tag == d.tag && rec.outcome == OUTCOME_OK, $sformatf(
+          "%s: outcome %0d", name, rec.outcome));
+    check(rec.flags == 4'(1 << FLAG_TIMEBASE_JUMP), $sformatf("%s: flags %b", name, rec.flags));
+    check(rec.wb_time == expected, $sformatf(
+          "%s: wb_time %0d expected %0d", name, rec.wb_time, expected));
+  endtask
+
   // A job keeps the WRITE_ALLOW that it read when its check began, and a later job takes the
   // value written while the first was in flight
   task automatic test_write_allow_flight();
@@ -738,12 +782,73 @@
     review_stop_aborted = 1'b0;
   endtask
 
+  // A PREFETCH_ALLOW write between the candidate's computation and that of a higher-priority
+  // head (review finding V5). Job P holds the granules that the ring-0 head H would take as the
+  // next job after the ring-1 candidate C, so H fits after C only while its release less the
+  // prefetch allowance is no earlier than P's stage 5 finish. The new value is too large for
+  // that. C is selected at e + 1 (e = R_C - ADMIT_WINDOW) and reads the registers at e + 2, and
+  // H is computed after C with the values C read. A write whose access phase is at e + 1 is
+  // read by C, so C is a conflict. Any later write changes nothing in the check, and C runs.
+  // The allowance is put back before H's own check, so H runs after C or after P.
+  task automatic test_allow_between(input int offset);
+    job_desc_t p;
+    job_desc_t c;
+    job_desc_t h;
+    msv_record_t rec;
+    longint unsigned t0;
+    longint unsigned entry;
+    longint unsigned p_finish;
+    longint unsigned allow;
+    bit candidate_reads;
+    string name;
+    name = $sformatf("allowance between heads, e + %0d", offset);
+    run_one(name);
+    ring_setup(0);
+    ring_setup(1);
+    p = review_job(900 + offset, M_MAX, 4, 1, 4'b0000);
+    c = review_job(910 + offset, M_MAX, 4, 1, 4'b0000);
+    h = review_job(920 + offset, M_MAX, 4, 1, 4'b0000);
+    t0 = timebase;
+    p.release_time = t0 + 6000;
+    c.release_time = t0 + 10500;
+    h.release_time = c.release_time + total_lat(c) + 100;
+    entry = c.release_time - REVIEW_WINDOW;
+    p_finish = p.release_time + total_lat(p);
+    allow = h.release_time - p_finish + 500;
+    check(h.release_time - p_finish >= longint'(ref_prefetch_allow) &&
+          c.release_time >= entry + REVIEW_WINDOW_CHECK + allow + REVIEW_LEAD, $sformatf(
+          "%s: H fits after C with %0d and not with %0d, and C keeps its lead", name,
+          ref_prefetch_allow, allow));
+    post(0, p);
+    review_wait_tb(t0 + 800);
+    post(0, h);
+    post(1, c);
+    check(timebase + 10 < entry, {name, ": heads landed before C enters the window"});
+    candidate_reads = (offset <= int'(REVIEW_WINDOW_SELECT));
+    review_write_at(R_PREFETCH_ALLOW, 32'(allow), entry + longint'(offset));
+    review_write_at(R_PREFETCH_ALLOW, ref_prefetch_allow, entry + 40);
+    take_record(rec, 40000);
+    expect_ran(rec, p, 0, p.release_time, {name, ": P"});
+    take_record(rec, 40000);
+    if (candidate_reads) begin
+      expect_not_run(rec, c, 1, OUTCOME_RELEASE_CONFLICT, {name, ": C"});
+    end else begin
+      expect_ran(rec, c, 1, c.release_time, {name, ": C"});
+    end
+    take_record(rec, 40000);
+    expect_ran(rec, h, 0, h.release_time, {name, ": H"});
+  endtask
+
   task automatic run_review();
     if (chosen("wb jump")) begin
       run_one("wb jump, stop first");
       test_wb_jump(1'b1);
       run_one("wb jump, stop last");
       test_wb_jump(1'b0);
+      run_one("wb jump, two responses");
+      test_wb_jump_responses(1'b0);
+      run_one("wb jump, in the response delay");
+      test_wb_jump_responses(1'b1);
     end
     if (chosen("write allow in flight")) begin
       run_one("write allow in flight");
@@ -786,6 +891,12 @@
     if (chosen("huge allow")) begin
       run_one("huge allow");
       test_huge_allow();
+    end
+    if (chosen("allowance between heads")) begin
+      test_allow_between(1);
+      test_allow_between(2);
+      test_allow_between(5);
+      test_allow_between(7);
     end
     if (chosen("write allow at check")) begin
       for (int offset = 0; offset <= 8; offset++) test_write_allow_check(offset);

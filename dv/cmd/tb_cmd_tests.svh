@@ -90,8 +90,17 @@
                          d.u_addr, d.u_stride, paged);
   endfunction
 
+  // Drain bound of the interface specification (Admission): every full share of five bursts
+  // behind the first five books the allowance above 448 once more
+  function automatic longint unsigned spec_drain(input longint unsigned bursts,
+                                                 input longint unsigned allow);
+    longint unsigned rounds;
+    rounds = (bursts == 0) ? 0 : (bursts - 1) / 5;
+    return 112 * bursts + allow + rounds * ((allow > 448) ? allow - 448 : 0);
+  endfunction
+
   function automatic longint unsigned drain(input job_desc_t d, input msv_export_e kind);
-    return 112 * job_bursts(d, kind) + longint'(ref_write_allow);
+    return spec_drain(job_bursts(d, kind), longint'(ref_write_allow));
   endfunction
 
   // Returns 1 and reserves when the job fits, per the admission rules

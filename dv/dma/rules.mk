@@ -63,16 +63,17 @@ dma-lint:
 	  rtl/ctrl/msv_xbuf_chk.sv
 
 # Write port share over memory latencies of 10 to 600 cycles on the default build, with long,
-# one-beat and mixed bursts, and at the response limit (447 and 448, responses after 448 and
-# 449 cycles). WRITE_ALLOW covers the latency up to the limit and is 256 beyond it, and three
-# latencies beyond the limit also run with WRITE_ALLOW 449 and 1000. Two latencies run with AW or
-# W ready in half of the cycles, where the turns and the drain bound do not apply and only the
-# answers, the shares and the export ends are checked. Each line gives the longest waits, turns
-# and export spans and the stopped exports, and a run that fails is marked late.
+# one-beat and mixed bursts, and at the share latency of 448 (447 and 448, responses after 448
+# and 449 cycles). WRITE_ALLOW covers the latency up to 448 and is 256 beyond it, and four
+# latencies also run with WRITE_ALLOW 448, 449 and 1000, responses after 449, 560, 600 and 1000
+# cycles. Two latencies run with AW or W ready in half of the cycles, where the turns and the
+# drain bound do not apply and the answers, the shares, the export ends and the bytes written
+# are checked. Each line gives the longest waits, turns and export spans and the stopped
+# exports, and a run that fails is marked late.
 DMA_SHARE_MODES := long short mixed
 DMA_SHARE_LATENCIES := $(shell seq 10 10 600) 447 448
-DMA_SHARE_ALLOWS := 449 1000
-DMA_SHARE_ALLOW_LATENCIES := 448 559 599
+DMA_SHARE_ALLOWS := 448 449 1000
+DMA_SHARE_ALLOW_LATENCIES := 448 559 599 999
 DMA_SHARE_STALLS := aw w
 DMA_SHARE_STALL_LATENCIES := 100 448
 

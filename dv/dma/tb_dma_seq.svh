@@ -637,6 +637,131 @@ task automatic test_overrun(msv_export_e kind, bit int16, stall_e stall, bit han
   mem_config(100, 100, 2, 8);
 endtask
 
+// The next export of a bank whose stopped export still has five bursts outstanding, with write
+// responses 700 cycles after the stopped export's bursts and 10 cycles after the new one's. The
+// stopped export gives its bank's share back at the abort, so the new export issues its first
+// five bursts while all five old ones wait for their responses, and it completes by its own
+// reservation end with WRITE_ALLOW 1,000 (interface specification, sections Exports and
+// Concurrent events).
+bit stop_watch = 0;
+addr_t stop_watch_old = 0;
+addr_t stop_watch_new = 0;
+int unsigned stop_watch_old_open = 0;
+int unsigned stop_watch_new_open = 0;
+int unsigned stop_watch_new_before = 0;
+int unsigned stop_watch_most = 0;
+longint unsigned stop_watch_new_b_last = 0;
+int unsigned stop_watch_aw[$];
+
+always @(posedge clk) begin
+  if (rst_n && stop_watch) begin
+    if (axi_awvalid && axi_awready) begin
+      int unsigned slot;
+      slot = (axi_awaddr >> 32 == stop_watch_old >> 32) ? 1 :
+          (axi_awaddr >> 32 == stop_watch_new >> 32) ? 2 : 0;
+      stop_watch_aw.push_back(slot);
+      if (slot == 1) stop_watch_old_open++;
+      if (slot == 2) begin
+        stop_watch_new_open++;
+        if (stop_watch_old_open == 5) stop_watch_new_before++;
+      end
+      if (stop_watch_old_open + stop_watch_new_open > stop_watch_most) begin
+        stop_watch_most = stop_watch_old_open + stop_watch_new_open;
+      end
+    end
+    if (axi_bvalid && axi_bready) begin
+      int unsigned slot;
+      slot = stop_watch_aw.pop_front();
+      if (slot == 1) stop_watch_old_open--;
+      if (slot == 2) begin
+        stop_watch_new_open--;
+        stop_watch_new_b_last = cycle;
+      end
+    end
+  end
+end
+
+task automatic test_stopped_share(msv_export_e kind);
+  msv_exp_req_t old;
+  msv_exp_req_t next;
+  bit bank;
+  int unsigned share;
+  int unsigned waited;
+  int unsigned n;
+  int unsigned allow;
+  longint unsigned request;
+  longint unsigned reservation_end;
+  string what;
+  what = $sformatf("stopped export %0d, next export of its bank", kind);
+  clear_written();
+  exp_rsps.delete();
+  mem_config(100, 100, 2, 8);
+  u_mem.b_lat_min = 700;
+  u_mem.b_lat_max = 700;
+  bank = 1'($urandom_range(1));
+  share = int'(export_bank(kind, bank));
+  fill_xbuf(int'(kind), bank, xbuf_words(kind));
+  old = big_exp(kind, bank, 2, 1'b0);
+  next = big_exp(kind, bank, 6, 1'b0);
+  stop_watch_old = old.addr;
+  stop_watch_new = next.addr;
+  stop_watch_old_open = 0;
+  stop_watch_new_open = 0;
+  stop_watch_new_before = 0;
+  stop_watch_most = 0;
+  stop_watch_aw.delete();
+  stop_watch = 1;
+  expect_export(old);
+  send_exp(old);
+
+  // Abort once the bank holds its whole share, then the next export with fast memory
+  waited = 0;
+  while (!(u_dma.u_wsched.bank_inflight[share] == 5 && stop_watch_old_open == 5) &&
+         waited < 5000) begin
+    @(negedge clk);
+    waited++;
+  end
+  check(waited < 5000, $sformatf("%s: the stopped export filled its share", what));
+  fork
+    send_abort(kind, bank);
+    fill_xbuf(int'(kind), bank, xbuf_words(kind));
+  join
+  u_mem.b_lat_min = 10;
+  u_mem.b_lat_max = 10;
+  n = spec_bursts(next);
+  allow = 1000;
+  put_required = 1;
+  expect_export(next);
+  put_required = 0;
+  send_exp(next);
+  request = cycle;
+  reservation_end = request - 2 + share_drain(n, allow);
+  wait_count(RSP_EXP, 2, what);
+  stop_watch = 0;
+
+  foreach (exp_rsps[i]) begin
+    if (exp_rsps[i].slot == 3'd2) begin
+      check(exp_rsps[i].overrun && !exp_rsps[i].bus_error, $sformatf("%s: overrun flagged", what));
+    end else begin
+      check(!exp_rsps[i].overrun && !exp_rsps[i].bus_error && exp_rsps[i].slot == 3'd6,
+            $sformatf("%s: next export complete", what));
+    end
+  end
+  $display("%s: %0d bursts, %0d of them issued while the stopped export held five, %0d outstanding on the bank at most, last response %0d cycles after the request, reservation end at %0d",
+           what, n, stop_watch_new_before, stop_watch_most, stop_watch_new_b_last - request,
+           reservation_end - request);
+  check(n > 5 && stop_watch_new_before >= 5, $sformatf(
+        "%s: %0d bursts issued beside the five outstanding ones of the stopped export", what,
+        stop_watch_new_before));
+  check(stop_watch_new_b_last + 3 <= reservation_end, $sformatf(
+        "%s: last response %0d cycles after the request, after the reservation end", what,
+        stop_watch_new_b_last - request));
+  check_written(what, 0);
+  check(xread_bad == 0, $sformatf("%s: %0d export buffer reads after the abort", what, xread_bad));
+  xread_forbidden[int'(kind)][bank] = 0;
+  mem_config(100, 100, 2, 8);
+endtask
+
 // A U export is stopped in the cycle after the grant of its third burst, with AWREADY held low
 // for 40 cycles from the stop in the second run. The burst is still issued, after the
 // stop, and every one of its beats is written with WSTRB low (interface specification, section
@@ -1101,12 +1226,13 @@ endfunction
 
 // Six export banks and the record slot keep the write port busy while memory answers every
 // write L cycles after its last beat (a response latency of L + 1 from the last beat's handshake
-// to the response's), with AWREADY and WREADY high. WRITE_ALLOW covers that latency up to the
-// response limit and is 256 beyond it, unless +share_allow gives it. Every
-// export burst must end within its turn of 112 cycles and no bank may hold more than its share
-// of the tracker. Up to the response limit every export must answer by its reservation end and
-// every burst within the span that the drain bound books for it. Beyond the limit an export
-// open at its reservation end is aborted there and must end as a stopped export does.
+// to the response's), with AWREADY and WREADY high. WRITE_ALLOW covers that latency up to 448
+// and is 256 beyond it, unless +share_allow gives it. Every export burst must end within its
+// turn and no bank may hold more than its share of the tracker. While the responses come within
+// WRITE_ALLOW every export must answer by its reservation end and every burst within the span
+// that the drain bound books for it. Beyond that an export open at its reservation end is
+// aborted there and must end as a stopped export does. Every byte written must be one of an
+// export or a record, with its value, and every record must be written.
 task automatic test_write_share(int unsigned latency, share_mode_e mode, int unsigned run);
   bit busy[SHARE_REC];
   bit stop;
@@ -1185,8 +1311,13 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   fork
     while (!stop) begin
       msv_record_t rec;
+      addr_t a;
       for (int unsigned w = 0; w < 16; w++) rec[32*w+:32] = $urandom;
-      send_rec(0, (addr_t'(SHARE_BASE + SHARE_REC) << 32) + 64 * (records % 64), rec);
+      a = (addr_t'(SHARE_BASE + SHARE_REC) << 32) + 64 * (records % 64);
+      put_required = 1;
+      for (int unsigned w = 0; w < 8; w++) put_bytes(a + 8 * w, rec[64*w+:64], 8);
+      put_required = 0;
+      send_rec(0, a, rec);
       records++;
     end
     begin
@@ -1203,6 +1334,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
           for (int unsigned s = 0; s < SHARE_REC; s++) begin
             if (!busy[s]) begin
               busy[s] = 1;
+              expect_export(share_exp(s, mode));
               send_exp(share_exp(s, mode));
               exports++;
             end
@@ -1218,7 +1350,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
 
   exp_abort_banks = '0;
   foreach (xread_forbidden[k, b]) xread_forbidden[k][b] = 0;
-  beyond = share_stalled || share_resp_max > SHARE_RESPONSE_MAX || share_resp_max > share_allow;
+  beyond = share_stalled || share_resp_max > share_allow;
   share_excess(share_resp_max, burst_over, export_over);
 
   $display("%s: %0d export and %0d record bursts in %0d cycles, responses %0d to %0d cycles, longest wait %0d %0d %0d %0d %0d %0d (streams 0 to 5) and %0d (records), longest turn %0d %0d %0d %0d %0d %0d, most outstanding %0d %0d %0d %0d %0d %0d and %0d, %0d exports, span over E(j) %0d, export over E(N) + R + 3 %0d, %0d idle W cycles of %0d busy, longest idle run %0d, longest first-beat spacing %0d, %0d.%02d requesters ready on average, all seven in %0d cycles",
@@ -1238,7 +1370,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
         "%s: %0d of %0d exports answered, %0d with a bus error", what, answered, exports, bad));
   check(share_late == 0, $sformatf(
         "%s: %0d export bursts took longer than a turn (%0d from a join, %0d after a burst)",
-        what, share_late, SHARE_JOIN_TURN, SHARE_NEXT_TURN));
+        what, share_late, SHARE_JOIN_REACH, SHARE_NEXT_REACH));
   check(share_over == 0, $sformatf(
         "%s: a bank or the records went %0d times above their share", what, share_over));
   check(share_end_bad == 0, $sformatf(
@@ -1254,6 +1386,7 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
           "%s: a stopped export ends %0d cycles after its reservation end, %0d allowed", what,
           share_stop_late_max, SHARE_STOP_BEATS + share_resp_max));
   end
+  check_written(what, !beyond);
   clear_written();
   mem_config(100, 100, 2, 8);
 endtask
@@ -1312,6 +1445,14 @@ initial begin
     $finish;
   end
 
+  // Only the next export behind a stopped one
+  if ($test$plusargs("stopped_share")) begin
+    test_stopped_share(EXPORT_U);
+    test_stopped_share(EXPORT_SV);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
   // Only the reservation end tests
   if ($test$plusargs("abort_together")) begin
     test_abort_together(0);
@@ -1354,6 +1495,8 @@ initial begin
   test_abort_unissued();
   test_abort_after_grant(1'b0);
   test_abort_after_grant(1'b1);
+  test_stopped_share(EXPORT_U);
+  test_stopped_share(EXPORT_SV);
   test_abort_together(0);
   test_abort_together(1);
   test_reset();

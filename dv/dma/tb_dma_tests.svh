@@ -143,10 +143,10 @@ end
 // next in its export from the export request or from the last beat of the export's previous
 // burst, and its wait runs from there to its own last beat. A bank that holds its whole share
 // may go on two cycles after the response of its oldest burst, so its turn runs from the later
-// of the two. A burst must end within 102 cycles of its bank joining the round (one cycle after
-// the request, or the rejoin), or within 98 cycles of the previous burst's last beat, and burst
-// j of an export within E(j) of the join while responses come within SHARE_RESPONSE_MAX of
-// their last beat (interface specification, section Exports).
+// of the two. A burst must end within 86 cycles of its bank joining the round (one cycle after
+// the request, or the rejoin), or within 82 cycles of the previous burst's last beat, and burst
+// j of an export within E(j) of the join while its responses come within WRITE_ALLOW of their
+// last beat (interface specification, section Exports).
 localparam int unsigned SHARE_STREAMS = 7;
 localparam int unsigned SHARE_REC = 6;
 localparam int unsigned SHARE_BASE = 'h10;
@@ -154,6 +154,9 @@ localparam int unsigned SHARE_WAIT_MAX = 112;
 localparam int unsigned SHARE_JOIN_TURN = 102;
 localparam int unsigned SHARE_NEXT_TURN = 98;
 localparam int unsigned SHARE_RESPONSE_MAX = 448;
+// Longest turns that can occur, with bursts of the SIGMA and V banks at 8 beats at most
+localparam int unsigned SHARE_JOIN_REACH = 86;
+localparam int unsigned SHARE_NEXT_REACH = 82;
 localparam int unsigned SHARE_FREE_DELAY = 2;
 
 bit share_on = 0;
@@ -198,7 +201,8 @@ int unsigned share_export_bursts[$];
 int unsigned share_export_cycles[$];
 
 // Reservation ends of the share exports, formed as msv_cmd forms them. The producer finished
-// two cycles before the request was taken, F = finish + 112 × N + WRITE_ALLOW, and an export
+// two cycles before the request was taken, F = finish + D with the drain bound
+// D = 112 × N + WRITE_ALLOW + floor((N - 1) / 5) × max(0, WRITE_ALLOW - 448), and an export
 // that has not answered by F is aborted in F. A stopped export must end at the later of F and
 // the response of its last issued burst, and that burst's last beat leaves by F + 20.
 localparam int unsigned SHARE_REQUEST_DELAY = 2;
@@ -303,8 +307,8 @@ always @(posedge clk) begin
       share_next_join[s] = 1;
       share_exp_start[s] = share_cycle;
       share_exp_bursts[s] = 0;
-      share_exp_end[s] = share_cycle - SHARE_REQUEST_DELAY + SHARE_WAIT_MAX * spec_bursts(exp_req) +
-          share_allow;
+      share_exp_end[s] = share_cycle - SHARE_REQUEST_DELAY +
+          share_drain(spec_bursts(exp_req), share_allow);
       share_exp_open[s] = 1;
       share_exp_aborted[s] = 0;
       share_exp_b_seen[s] = 0;
@@ -421,11 +425,11 @@ always @(posedge clk) begin
         wait_cycles = int'(share_cycle - share_next[s]);
         turn = int'(share_cycle - from);
         if (rejoin) begin
-          turn_max = SHARE_JOIN_TURN;
+          turn_max = SHARE_JOIN_REACH;
         end else if (share_next_join[s]) begin
-          turn_max = SHARE_JOIN_TURN + 1;
+          turn_max = SHARE_JOIN_REACH + 1;
         end else begin
-          turn_max = SHARE_NEXT_TURN;
+          turn_max = SHARE_NEXT_REACH;
         end
         share_next_join[s] = 0;
         share_next[s] = share_cycle;
@@ -449,13 +453,24 @@ always @(posedge clk) begin
   end
 end
 
-// Bound E(j) on the last beat of burst j from the join, E(5k + r) = 98 × r + 4 + 552 × k
-function automatic int share_span_bound(int unsigned j);
+// Bound E(j) on the last beat of burst j from the join with responses within L cycles,
+// E(5k + r) = 98 × r + 4 + (max(L, 448) + 104) × k
+function automatic int share_span_bound(int unsigned j, int unsigned latency);
   int unsigned k;
   int unsigned r;
+  int unsigned round;
   k = (j - 1) / 5;
   r = j - 5 * k;
-  return int'(SHARE_NEXT_TURN * r + SHARE_JOIN_TURN - SHARE_NEXT_TURN + 552 * k);
+  round = ((latency > SHARE_RESPONSE_MAX) ? latency : SHARE_RESPONSE_MAX) + SHARE_FREE_DELAY +
+      SHARE_JOIN_TURN;
+  return int'(SHARE_NEXT_TURN * r + SHARE_JOIN_TURN - SHARE_NEXT_TURN + round * k);
+endfunction
+
+// Drain bound of an export of n bursts
+function automatic longint unsigned share_drain(int unsigned n, int unsigned allow);
+  longint unsigned excess;
+  excess = (allow > SHARE_RESPONSE_MAX) ? longint'(allow - SHARE_RESPONSE_MAX) : 0;
+  return longint'(SHARE_WAIT_MAX * n + allow) + longint'((n == 0) ? 0 : (n - 1) / 5) * excess;
 endfunction
 
 // Longest excess of the export spans over their bounds, for response latency r. Burst j must
@@ -466,12 +481,12 @@ function automatic void share_excess(int unsigned r, output int burst_over, outp
   export_over = -1000000;
   foreach (share_span_index[i]) begin
     int over;
-    over = int'(share_span_cycles[i]) - 1 - share_span_bound(share_span_index[i]);
+    over = int'(share_span_cycles[i]) - 1 - share_span_bound(share_span_index[i], r);
     if (over > burst_over) burst_over = over;
   end
   foreach (share_export_bursts[i]) begin
     int over;
-    over = int'(share_export_cycles[i]) - 1 - share_span_bound(share_export_bursts[i]) -
+    over = int'(share_export_cycles[i]) - 1 - share_span_bound(share_export_bursts[i], r) -
         int'(r) - 3;
     if (over > export_over) export_over = over;
   end

@@ -92,13 +92,21 @@ class msv_tb_schedule;
     return sizes.size();
   endfunction
 
+  // D = 112 N + WRITE_ALLOW + floor((N - 1) / 5) max(0, WRITE_ALLOW - 448)
+  static function longint spec_drain(int bursts, longint allow);
+    longint rounds;
+    rounds = (bursts > 0) ? (bursts - 1) / 5 : 0;
+    return 112 * longint'(bursts) + allow + rounds * ((allow > 448) ? allow - 448 : 0);
+  endfunction
+
   function longint drain_bound(msv_tb_job job, int kind);
-    return 112 * export_bursts(job, kind) + write_allow;
+    return spec_drain(export_bursts(job, kind), write_allow);
   endfunction
 
   // The bound as admission took it, with the WRITE_ALLOW that the job read at its check
   function longint admitted_drain_bound(msv_tb_job job, int kind);
-    return 112 * export_bursts(job, kind) + ((job.write_allow >= 0) ? job.write_allow : write_allow);
+    return spec_drain(export_bursts(job, kind),
+                      (job.write_allow >= 0) ? job.write_allow : write_allow);
   endfunction
 
   // Σ and V share one bank, so their beats are counted together
