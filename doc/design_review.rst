@@ -790,3 +790,169 @@ the write port unit tests.
        export ends (turns and the drain bound do not apply there, and
        the share test checks no data).
      - ``make dma-share``.
+
+Review of the exact drain bound and the stopped export's share
+--------------------------------------------------------------
+
+The drain bound only held while every write response came within 448
+cycles, so a WRITE_ALLOW above 448 bought less than its value, and the
+bursts of a stopped export kept its bank's write share, so the next
+export of the bank could overrun for its predecessor's late writes. The
+bound now books the allowance above 448 again for every full share of five
+bursts behind the first five, and a stopped export gives its share back at
+the stop. The changed Admission and Exports sections were reviewed from
+the requirements and the interface and pipeline specifications alone
+(X1 to X10). The first rows are the faults that the change fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - WRITE_ALLOW 1,000 and every response after 999 cycles: a U export
+       of 64 bursts waits about 550 cycles more per share of five bursts
+       than the 112 cycles a burst books, and overruns with memory inside
+       its allowance.
+     - medium
+     - D = 112 × N + WRITE_ALLOW + ⌊(N − 1)/5⌋ × max(0, WRITE_ALLOW −
+       448) (msv_cmd_calc). Every 32-bit value of WRITE_ALLOW is legal.
+     - msv_cmd unit test ``calc bursts`` (D at WRITE_ALLOW 0, 448, 449
+       and 0xFFFF_FFFF for 5, 6, 14 and 64 bursts, values worked by hand)
+       and ``calc sweep`` (one job in eight with a full 32-bit
+       allowance). ``make dma-share`` with WRITE_ALLOW 448, 449 and 1,000
+       and responses after 449, 560, 600 and 1,000 cycles: no export
+       stops while its responses come within WRITE_ALLOW.
+   * - F2
+     - A stopped export with five bursts outstanding, responses 700
+       cycles late: the next export of its bank cannot issue a burst
+       until they return, and can carry WRITE_OVERRUN although its own
+       memory answers in 10 cycles.
+     - medium
+     - The stopped export gives its bank's share back in the cycle of the
+       stop, and its bursts are tracked outside the shares
+       (msv_dma_wsched). The write tracker holds 42 bursts, five for
+       each of the eight export places and two for the records. What
+       remains is specified: the response order and the place that the
+       stopped export holds.
+     - msv_dma unit test ``stopped share`` (U and SIGMA and V): five
+       bursts of the new export issued while the stopped export holds
+       five, ten outstanding on the bank, the new export complete by its
+       reservation end. It fails on the old RTL. Checker assertions
+       a_bank_entries and a_share_sum count the stopped bursts apart.
+   * - F3
+     - A backward timebase jump between the ends of two exports of one
+       job could name the earlier end.
+     - medium
+     - Already fixed by the choice on the internal counter
+       (msv_cmd_exports), which R2-4 describes. The Exports section now
+       says that the export ending last in cycles gives wb_time.
+     - msv_cmd unit test ``wb jump``, with two new cases: both exports
+       end on a write response with the jump between them, and the jump
+       falls in the cycle after the last B handshake, while the response
+       is still on its way.
+   * - F4
+     - PREFETCH_ALLOW written between the candidate's computation and a
+       higher-priority head's (V5) had no test.
+     - low
+     - None needed.
+     - msv_cmd unit test ``allowance between heads``: writes at e + 1
+       (read by the candidate, which is then a conflict) and at e + 2,
+       e + 5 and e + 7 (no effect, the candidate runs).
+   * - F5
+     - The turn bounds of 102 and 98 cycles were never reached by
+       ``make dma-share`` (longest turn 82).
+     - low
+     - They cannot be reached. A SIGMA or V burst has at most 8 beats,
+       so the longest turns are 86 cycles from a join and 82 after a
+       burst. The Exports section says so and keeps 102 and 98 for the
+       drain bound.
+     - ``make dma-share`` and ``make dma-test`` check every turn against
+       86 and 82 cycles.
+   * - F6
+     - The matrix-vector reads of the Householder store enabled every
+       lane bank, also lanes at or below the step and at or above K.
+     - low
+     - A matrix-vector row reads only the lanes of the trailing block,
+       the ones the lane tree takes (msv_hh).
+     - ``make hh-test-k8`` and ``hh-test-k16`` with dumps byte-identical
+       to the old RTL.
+   * - X1
+     - The three-stopped-exports row let a request wait with only three
+       of eight places held.
+     - medium
+     - A request waits only while all eight places are held, the requests
+       behind it wait too, and the request and join cycles hold only with
+       a free place.
+     - Text. No test waits for a place.
+   * - X2
+     - Two rows disagreed on whether a stopped predecessor can make the
+       next export overrun through the place it holds.
+     - medium
+     - The row names the whole condition (a place, the ready signals, its
+       own L), and Exports names both ways a stopped export delays the
+       next.
+     - Text.
+   * - X3
+     - No cycle was given in which a stopped export without a granted
+       burst, or a request still waiting at its F, gives up its place.
+     - medium
+     - Stated from msv_cmd_exports and msv_dma_wsched: F + 2 for an
+       export without a granted burst. A waiting request is flagged and
+       ends at F, takes the next place, is stopped in the next cycle and
+       frees the place two cycles later.
+     - Text. Not simulated.
+   * - X4
+     - The cycle in which a place frees was given as a lower bound only.
+     - medium
+     - The third cycle after the last response, and a request presented
+       then takes it. Exports that end without a response after F go
+       after those that answer in the same cycle.
+     - Text. Not simulated.
+   * - X5
+     - The order of requests once the presented one waits for a place was
+       open.
+     - medium
+     - A presented request stays presented until taken, so it goes before
+       any later one. The drain bound needs no place wait from the
+       producer's finish to the request.
+     - Text, from msv_cmd_exports.
+   * - X6
+     - The condition named the WRITE_ALLOW register, not the value the
+       job read at its check.
+     - medium
+     - The job's own value, and both claims need every job admitted with
+       it.
+     - Text. msv_cmd unit test ``write allow in flight`` covers the value
+       a job keeps.
+   * - X7
+     - Width of WRITE_ALLOW, of D and of the counter were not given.
+     - medium
+     - WRITE_ALLOW bits 31:0, D formed with 40 bits, a 64-bit internal
+       counter.
+     - msv_cmd unit test ``calc bursts`` at 0xFFFF_FFFF.
+   * - X8
+     - wb_time was given as finish plus D also for a stopped export that
+       ends on a later response.
+     - medium
+     - The timebase of the last response's cycle for an end after F.
+     - msv_cmd unit test ``response boundary`` and the overrun tests.
+   * - X9
+     - The read window of a stopped export (up to F + 20) seemed to
+       overlap the next producer's writes from F.
+     - medium
+     - No fault. msv_dma reads a bank only up to F − 1 and sends later
+       beats of a stopped export with zero data and WSTRB low. Pipeline,
+       section Buffers between stages, says so.
+     - msv_dma checker (every beat read from a bank is read for its
+       owner, none after its abort) and unit test ``abort_after_grant``.
+   * - X10
+     - ``make dma-share`` did not cover the new rules.
+     - medium
+     - Runs added as in F1, F2 and F5. Place waits and more than 32
+       write bursts outstanding at the port are not provoked by any test.
+     - ``make dma-share``, ``make dma-test``.

@@ -713,6 +713,15 @@ four beats in the output queue and a whole burst granted behind them),
 and that whole burst is one of the five, so the last beat is beat 103 on
 W counted from the join.
 
+The figures of 98 and 102 take every burst of another bank at 16 beats,
+and the drain bound below is built on them. A burst of the SIGMA and V
+banks has at most 8 beats, because Σ takes ⌈T/4⌉ beats and a V column
+⌈K/4⌉. The longest turns that can occur are therefore 82 cycles after a
+burst (three 16-beat bursts of the Gram and U banks, two 8-beat bursts of
+the SIGMA and V banks, the record and its own 16 beats) and 86 cycles from
+a join (the same with the five beats of the burst ahead still on their
+way).
+
 The order of the requesters in the round follows the write port's eight
 export places, which exports take as they are requested, so it is not
 visible at the port and the bank of a burst is known only from its
@@ -794,7 +803,7 @@ never causes WRITE_OVERRUN, because no export is then stopped and no
 request waits for a place. The same holds for WRITE_ALLOW 1,000 and
 memory that answers within 1,000 cycles.
 
-``make dma-share`` checks every turn against 102 and 98 cycles, burst j
+``make dma-share`` checks every turn against 86 and 82 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
 and three cycles, for responses after 11 to 601 cycles, including 448 and
 449, with WRITE_ALLOW 256, 448, 449 and 1,000, and checks that no export
