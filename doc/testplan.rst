@@ -541,6 +541,73 @@ export at K = 8) and in tier ``full`` on the K_MAX 16 build, which alone
 takes Σ and V at K = 16, the Gram export at K = 10 and the U export at
 M = 36.
 
+Control-plane tests
+-------------------
+
+These tests take the rules of msv_cmd and msv_dma that depend on retire
+times, write responses and timebase jumps, and work every expected value
+out from the interface specification and the schedule. They run in tier
+``ci`` on the K_MAX 8 build and in tier ``full`` on the other four builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - Stimulus and expected result
+     - Findings
+   * - ``overrun_cascade``
+     - A SIGMA and V export of nine bursts whose responses are held, so it
+       is stopped at its reservation end F with its bank's five bursts
+       outstanding, and two admissions later a one-burst SIGMA export of
+       the same bank whose producer starts at F. The old bursts answer
+       150 cycles after the new producer's finish, and the new burst's own
+       answer comes 5 to 10 cycles inside WRITE_ALLOW. The stopped export
+       must carry WRITE_OVERRUN with wb_time at its last response, and the
+       new one must complete with no flag (Exports, stopped exports give
+       their share back at the stop).
+     - cascading overrun
+   * - ``write_allow_edges``
+     - WRITE_ALLOW 448, 449, 1,000 and 0xFFFFFFFF, each with a U export
+       of 16 bursts answered 0 to 5 cycles inside the allowance (at once
+       for the largest value). The export must complete. A same-bank job
+       one cycle before the reservation end F of the drain bound with its
+       term above 448 must be rejected and one at F admitted. At the
+       largest value a same-bank job 2,000 cycles after the producer's
+       finish must be rejected, which a bound wrapped at 32 bits would
+       admit.
+     - drain bound above 448
+   * - ``jump_wb_time``
+     - A job with SIGMA and V and U exports and slow write responses, and
+       a backward jump of 5,000 five cycles after the last SIGMA and V
+       response, while U drains. The record must carry TIMEBASE_JUMP alone
+       and wb_time the timebase of the U export's last response, below
+       finish_time and below the timebase at which SIGMA and V ended. A
+       deadline 100 cycles after the finish is met on the timebase.
+     - V3
+   * - ``inflight_jump``
+     - A forward jump that lands on a job's release cycle (outcome
+       TIMEBASE_JUMP), a jump in the cycle after a start (flag, finish_time
+       moved by the jump), and a jump after a job without exports has
+       finished while an older job's U export drains (both flagged, and an
+       older job whose record was formed before the jump is not).
+     - V4
+   * - ``slot_wait``
+     - Seven jobs on ring 3 and one (H) on ring 1 fill the eight job slots.
+       A job W on ring 0 with its release 10 cycles before H, and a job Z
+       on ring 2, then wait for slots. W must be read only after the first
+       ring 3 record and be rejected against H, Z only after the second
+       ring 3 record and be admitted, and the records must come in the
+       order H, W, Z.
+     - job slots over rings
+   * - ``request_order``
+     - One-burst U and Gram exports whose producers finish one cycle apart
+       in either order and in the same cycle, against the first AW of each
+       kind alone on an idle port. The export requested first must go out
+       first, at its lone delay, and a U export requested one or two
+       cycles late must go out that much later than alone.
+     - V8
+
 D&C unit test
 -------------
 

@@ -337,14 +337,13 @@ class msv_tb_test_write_allow_edges extends msv_tb_ctrl_test;
   endtask
 endclass
 
-// A backward timebase jump while the U export of a job drains, after its SIGMA and V export
-// has ended. wb_time is the timebase in the cycle of the last export end, the U export's last
-// write response, so it lies below finish_time and below the timebase at which SIGMA and V
-// ended. The deadline falls between the finish and the U end in cycles, but DEADLINE_MISS
-// compares the timebase values, so the job is on time.
+// A backward timebase jump while the U export of a job drains, a few cycles after its SIGMA
+// and V export has ended. wb_time is the timebase in the cycle of the last export end, the U
+// export's last write response, so it lies below finish_time and below the timebase at which
+// SIGMA and V ended. The deadline falls 100 cycles after the finish, before the U end in
+// cycles, but DEADLINE_MISS compares the timebase values, so the job is on time.
 class msv_tb_test_jump_wb_time extends msv_tb_ctrl_test;
   localparam longint signed BACKWARD = -5000;
-  localparam longint unsigned JUMP_AFTER_FINISH = 40;
 
   function new(msv_tb_env env);
     super.new(env);
@@ -360,6 +359,8 @@ class msv_tb_test_jump_wb_time extends msv_tb_ctrl_test;
     msv_tb_job job;
     msv_tb_job jobs[$];
     longint unsigned finish;
+    longint unsigned expected_finish;
+    longint unsigned jump_after;
     longint unsigned jump_cycle;
     longint unsigned sv_timebase;
     longint unsigned sv_cycle;
@@ -377,30 +378,38 @@ class msv_tb_test_jump_wb_time extends msv_tb_ctrl_test;
     place_earliest(jobs, env.now() + env.earliest_lead() + 200);
     finish = job.release_time + msv_tb_schedule::total_latency(job);
     job.deadline = int'(finish + 100 - job.release_time);
-    env.time_generator.schedule_jump(finish + JUMP_AFTER_FINISH, BACKWARD);
     env.firmware.post(jobs);
 
-    env.time_generator.wait_until(finish + JUMP_AFTER_FINISH);
-    jump_cycle = env.memory.cycle + 1;
+    // The jump five cycles after the last SIGMA and V response
+    sv_count = 0;
+    while (sv_count < msv_tb_schedule::export_bursts(job, 1) && env.now() < finish + 20_000) begin
+      @(env.sys.cb);
+      void'(bank_response(job, 1, sv_timebase, sv_cycle, sv_count));
+    end
+    jump_after = env.now() + 5;
+    env.time_generator.schedule_jump(jump_after, BACKWARD);
+    while (env.time_generator.jump_armed) @(env.sys.cb);
+    jump_cycle = env.memory.cycle;
+    expected_finish = (jump_after < finish) ? finish + BACKWARD : finish;
     env.wait_records(40_000);
 
-    void'(bank_response(job, 1, sv_timebase, sv_cycle, sv_count));
     void'(bank_response(job, 2, u_timebase, u_cycle, u_count));
     msv_tb_report::note($sformatf(
-                        "%s: finish %0d, SIGMA and V ended at %0d (cycle %0d), jump in cycle %0d, U ended at %0d (cycle %0d)",
-                        job.describe(), finish, sv_timebase, sv_cycle, jump_cycle, u_timebase,
-                        u_cycle));
+                        "%s: finish %0d, SIGMA and V ended at %0d (cycle %0d), jump after %0d in cycle %0d, U ended at %0d (cycle %0d)",
+                        job.describe(), finish, sv_timebase, sv_cycle, jump_after, jump_cycle,
+                        u_timebase, u_cycle));
     msv_tb_report::check(sv_count == msv_tb_schedule::export_bursts(job, 1) &&
-                         sv_cycle < jump_cycle && u_count == msv_tb_schedule::export_bursts(job, 2)
-                         && u_cycle > jump_cycle, "the exports did not end on both sides of the jump");
+                         u_count == msv_tb_schedule::export_bursts(job, 2) && u_cycle > jump_cycle,
+                         "the exports did not end on both sides of the jump");
     msv_tb_report::check(job.done && job.outcome == OUTCOME_OK && job.flags == 4'b1000, $sformatf(
                          "%s: outcome %0d flags %04b, expected TIMEBASE_JUMP alone",
                          job.describe(), job.outcome, job.flags));
-    msv_tb_report::check(job.record[2] == finish, $sformatf(
-                         "finish_time %0d, expected %0d", job.record[2], finish));
-    msv_tb_report::check(job.record[3] == u_timebase && u_timebase < finish, $sformatf(
-                         "wb_time %0d, expected the timebase %0d of the U export's end",
-                         job.record[3], u_timebase));
+    msv_tb_report::check(job.record[2] == expected_finish, $sformatf(
+                         "finish_time %0d, expected %0d", job.record[2], expected_finish));
+    msv_tb_report::check(job.record[3] == u_timebase && u_timebase < sv_timebase &&
+                         u_timebase < job.record[2], $sformatf(
+                         "wb_time %0d, expected the timebase %0d of the U export's end, below SIGMA and V's end %0d and finish_time",
+                         job.record[3], u_timebase, sv_timebase));
   endtask
 endclass
 
@@ -659,8 +668,8 @@ endclass
 
 // Request slots of exports whose producers finish in one cycle or one cycle apart. A lone U
 // and a lone Gram export give the cycles from the producer's finish to the first AW on an
-// idle port, which must be equal, because every export is requested two cycles after its
-// finish and joins the round in the next cycle. Then, with one-burst exports:
+// idle port. The specification gives the request and the join, not the cycle of the AW, so
+// each kind is measured on its own and the pairs are held against it. With one-burst exports:
 //   U at t, Gram at t + 1: U is requested first and goes out as a lone export, then Gram.
 //   Gram at t, U at t + 1: Gram goes first, U is requested in t + 4 and joins no earlier
 //   than one cycle later than a lone export.
@@ -705,7 +714,7 @@ class msv_tb_test_request_order extends msv_tb_ctrl_test;
   endtask
 
   // The Gram job's stage 1 finishes offset cycles after the U job's stage 5
-  task pair(int offset, longint lone_delay);
+  task pair(int offset, longint u_lone, longint gram_lone);
     msv_tb_job u;
     msv_tb_job gram;
     msv_tb_job jobs[$];
@@ -719,7 +728,8 @@ class msv_tb_test_request_order extends msv_tb_ctrl_test;
     gram = gram_job();
     jobs.push_back(u);
     place_earliest(jobs, env.now() + env.earliest_lead() + 200);
-    release_time = producer_finish(u, 2) + offset - msv_tb_schedule::stage_latency(gram, 1);
+    release_time = producer_finish(u, 2) + longint'(offset) -
+        longint'(msv_tb_schedule::stage_latency(gram, 1));
     msv_tb_report::check(env.schedule.admissible(gram, release_time), $sformatf(
                          "Gram job not admissible at %0d (earliest %0d)", release_time,
                          env.schedule.earliest_release(gram, release_time)));
@@ -741,32 +751,30 @@ class msv_tb_test_request_order extends msv_tb_ctrl_test;
                                                                     name));
     if (u_index < 0 || gram_index < 0) return;
     if (offset > 0) begin
-      msv_tb_report::check(u_index < gram_index && u_delay == lone_delay, $sformatf(
-                           "%s: U first with a lone export's %0d cycles expected, U %s Gram, U after %0d",
-                           name, lone_delay, (u_index < gram_index) ? "before" : "after", u_delay));
+      msv_tb_report::check(u_index < gram_index && u_delay == u_lone, $sformatf(
+                           "%s: U first with a lone U export's %0d cycles expected, U %s Gram, U after %0d",
+                           name, u_lone, (u_index < gram_index) ? "before" : "after", u_delay));
     end else begin
-      msv_tb_report::check(gram_index < u_index && gram_delay == lone_delay, $sformatf(
-                           "%s: Gram first with a lone export's %0d cycles expected, Gram %s U, Gram after %0d",
-                           name, lone_delay, (gram_index < u_index) ? "before" : "after",
+      msv_tb_report::check(gram_index < u_index && gram_delay == gram_lone, $sformatf(
+                           "%s: Gram first with a lone Gram export's %0d cycles expected, Gram %s U, Gram after %0d",
+                           name, gram_lone, (gram_index < u_index) ? "before" : "after",
                            gram_delay));
-      msv_tb_report::check(u_delay >= lone_delay + ((offset < 0) ? 1 : 2), $sformatf(
-                           "%s: U's first AW %0d cycles after its finish, a lone export needs %0d and U is requested %0d cycles later",
-                           name, u_delay, lone_delay, (offset < 0) ? 1 : 2));
+      msv_tb_report::check(u_delay >= u_lone + ((offset < 0) ? 1 : 2), $sformatf(
+                           "%s: U's first AW %0d cycles after its finish, a lone U export needs %0d and U is requested %0d cycles later",
+                           name, u_delay, u_lone, (offset < 0) ? 1 : 2));
     end
   endtask
 
   task body();
-    longint u_reference;
-    longint gram_reference;
+    longint u_lone;
+    longint gram_lone;
     watch_aw();
-    lone(u_job(), 2, u_reference);
-    lone(gram_job(), 0, gram_reference);
-    msv_tb_report::check(u_reference > 0 && u_reference == gram_reference, $sformatf(
-                         "lone exports: first AW %0d cycles after the finish for U, %0d for Gram",
-                         u_reference, gram_reference));
-    pair(1, u_reference);
-    pair(-1, u_reference);
-    pair(0, u_reference);
+    lone(u_job(), 2, u_lone);
+    lone(gram_job(), 0, gram_lone);
+    msv_tb_report::check(u_lone > 0 && gram_lone > 0, "a lone export without AW");
+    pair(1, u_lone, gram_lone);
+    pair(-1, u_lone, gram_lone);
+    pair(0, u_lone, gram_lone);
   endtask
 endclass
 
