@@ -579,8 +579,9 @@ out from the interface specification and the schedule. They run in tier
      - drain bound above 448
    * - ``jump_wb_time``
      - A job with SIGMA and V and U exports and slow write responses, and
-       a backward jump of 5,000 five cycles after the last SIGMA and V
-       response, while U drains. The record must carry TIMEBASE_JUMP alone
+       a backward jump of 5,000 while U drains, 40 cycles after the
+       finish or five cycles after the last SIGMA and V response,
+       whichever is later. The record must carry TIMEBASE_JUMP alone
        and wb_time the timebase of the U export's last response, below
        finish_time and below the timebase at which SIGMA and V ended. A
        deadline 100 cycles after the finish is met on the timebase.

@@ -337,8 +337,8 @@ class msv_tb_test_write_allow_edges extends msv_tb_ctrl_test;
   endtask
 endclass
 
-// A backward timebase jump while the U export of a job drains, a few cycles after its SIGMA
-// and V export has ended. wb_time is the timebase in the cycle of the last export end, the U
+// A backward timebase jump while the U export of a job drains, 40 cycles after the finish or
+// five cycles after the last SIGMA and V response, whichever is later. wb_time is the timebase in the cycle of the last export end, the U
 // export's last write response, so it lies below finish_time and below the timebase at which
 // SIGMA and V ended. The deadline falls 100 cycles after the finish, before the U end in
 // cycles, but DEADLINE_MISS compares the timebase values, so the job is on time.
@@ -380,13 +380,13 @@ class msv_tb_test_jump_wb_time extends msv_tb_ctrl_test;
     job.deadline = int'(finish + 100 - job.release_time);
     env.firmware.post(jobs);
 
-    // The jump five cycles after the last SIGMA and V response
+    // The jump after the finish and after the last SIGMA and V response
     sv_count = 0;
     while (sv_count < msv_tb_schedule::export_bursts(job, 1) && env.now() < finish + 20_000) begin
       @(env.sys.cb);
       void'(bank_response(job, 1, sv_timebase, sv_cycle, sv_count));
     end
-    jump_after = env.now() + 5;
+    jump_after = (env.now() + 5 > finish + 40) ? env.now() + 5 : finish + 40;
     env.time_generator.schedule_jump(jump_after, BACKWARD);
     while (env.time_generator.jump_armed) @(env.sys.cb);
     jump_cycle = env.memory.cycle;
