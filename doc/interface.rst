@@ -806,10 +806,11 @@ memory that answers within 1,000 cycles.
 ``make dma-share`` checks every turn against 86 and 82 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
 and three cycles, for responses after 11 to 601 cycles, including 448 and
-449, with WRITE_ALLOW 256, 448, 449 and 1,000, and checks that no export
-overruns while its responses come within WRITE_ALLOW. Its runs with
+449, and after 1,000 cycles, with WRITE_ALLOW 256, 448, 449 and 1,000,
+and checks that no export overruns while its responses come within
+WRITE_ALLOW. Every run checks the bytes written, and its runs with
 ``axi_awready`` or ``axi_wready`` high in half of the cycles check the
-shares, the export ends and the data written.
+shares and the export ends as well.
 
 An export that misses this condition can still be open at its
 reservation end F, and it is then stopped there as described below. No
