@@ -698,8 +698,11 @@ finish in one cycle are requested two cycles apart. For finishes one cycle
 apart, the later one is requested two cycles after its own finish when it
 is of a lower kind (U at t, GRAM at t + 1, requests in t + 2 and t + 3),
 and one cycle later otherwise (GRAM at t, U at t + 1, requests in t + 2
-and t + 4). When every request finds a free place, an export joins the
-round at most seven cycles after its producer's finish.
+and t + 4). An export whose first segment is a column (U in FP32, and V
+without Σ) joins one cycle later than that, because the write port loads
+the first column in the cycle after it takes the request. When every
+request finds a free place, an export joins the round at most seven
+cycles after its producer's finish, or eight for such an export.
 
 With ``axi_awready`` and ``axi_wready`` high, a requester's burst sends
 its last beat at most 98 cycles after the last beat of its previous
@@ -796,7 +799,11 @@ E(5k + r) = 98 × r + 4 + (L + 104) × k. The export joins the round at
 most seven cycles after the producer's finish, so its last response
 arrives by the finish plus 7 + E(N) + L, which is no later than F − 3,
 the latest response that still completes the export (see below). For
-N = 1 with L equal to WRITE_ALLOW there is no further margin. When every
+N = 1 with L equal to WRITE_ALLOW there is no further margin. An export
+whose first segment is a column and that joins eight cycles after its
+finish therefore misses the bound by one cycle when N = 1 and L equals
+WRITE_ALLOW, and its response then comes in F − 2 and sets WRITE_OVERRUN.
+For N of 2 or more the margin is at least 14 cycles. When every
 job was admitted with the reset value of 256, memory that answers every
 write within 256 cycles with ``axi_awready`` and ``axi_wready`` high
 never causes WRITE_OVERRUN, because no export is then stopped and no

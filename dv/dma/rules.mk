@@ -69,7 +69,8 @@ dma-lint:
 # cycles. Two latencies run with AW or W ready in half of the cycles, where the turns and the
 # drain bound do not apply and the answers, the shares, the export ends and the bytes written
 # are checked. Each line gives the longest waits, turns and export spans and the stopped
-# exports, and a run that fails is marked late.
+# exports, and a run that fails is marked late. The last run joins an export behind the
+# longest backlog of the write port and measures its turn.
 DMA_SHARE_MODES := long short mixed
 DMA_SHARE_LATENCIES := $(shell seq 10 10 600) 447 448
 DMA_SHARE_ALLOWS := 448 449 1000
@@ -92,7 +93,12 @@ dma-share: $(DMA_BUILD)/default/tb_dma
 	  if [ -z "$$line" ]; then echo "L $$lat: no result line"; late=$$((late + 1)); \
 	  elif grep -q '^[0-9]* passed, 0 failed$$' $$log; then echo "$$line"; \
 	  else echo "late: $$line"; grep '^FAIL' $$log | head -3; late=$$((late + 1)); fi; \
-	done; done; echo "dma-share: $$total runs, $$late late or without a result"; [ $$late -eq 0 ]
+	done; done; \
+	log=$(DMA_BUILD)/share.join.log; $(DMA_BUILD)/default/tb_dma +share_join > $$log 2>&1; \
+	total=$$((total + 1)); line=$$(grep '^turn from a join' $$log | tr '\n' ' '); \
+	if grep -q '^[0-9]* passed, 0 failed$$' $$log; then echo "$$line"; \
+	else echo "late: $$line"; grep '^FAIL' $$log | head -3; late=$$((late + 1)); fi; \
+	echo "dma-share: $$total runs, $$late late or without a result"; [ $$late -eq 0 ]
 
 # The share test with memory latencies of 256 and 400 cycles after the last beat, where one
 # tracker shared by every requester held up the port (K_MAX 8 build)

@@ -1391,6 +1391,128 @@ task automatic test_write_share(int unsigned latency, share_mode_e mode, int uns
   mem_config(100, 100, 2, 8);
 endtask
 
+// The longest turn from a join (interface specification, section Exports). Five exports hold
+// places 0 to 3 and 5 (SIGMA and V of both banks, the Gram matrix of bank 1, U of both banks,
+// place 4 freed by a one-beat Gram export of bank 0) and the records keep their slot busy. The
+// Gram export of bank 0 is requested in the cycle in which place 5 is granted a 16-beat burst
+// while the last beat of the burst ahead is read and the output queue and data path are full,
+// so it joins the round behind the records and places 0 to 3 with the most beats ahead of it.
+bit join_watch = 0;
+longint unsigned join_cycle = 0;
+longint unsigned join_last = 0;
+int unsigned join_grants = 0;
+bit join_granted = 0;
+int unsigned join_aw[$];
+
+always @(posedge clk) begin
+  if (rst_n && join_watch) begin
+    if (axi_awvalid && axi_awready) join_aw.push_back(int'(axi_awaddr[39:32]) - SHARE_BASE);
+    if (axi_wvalid && axi_wready && axi_wlast) begin
+      int unsigned stream;
+      stream = join_aw.pop_front();
+      if (stream == 0 && join_last == 0 && join_cycle != 0) join_last = cycle;
+    end
+    if (join_cycle != 0 && !join_granted && u_dma.u_wsched.grant_any) begin
+      join_grants++;
+      if (u_dma.u_wsched.grant_idx == 4) join_granted = 1;
+    end
+  end
+end
+
+task automatic test_join_backlog();
+  msv_exp_req_t place[6];
+  msv_exp_req_t joiner;
+  bit stop;
+  int unsigned records;
+  int unsigned waited;
+  int unsigned turn;
+  string what;
+  what = "turn from a join behind a full backlog";
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    fill_xbuf(kind, 1'b0, xbuf_words(msv_export_e'(kind)));
+    fill_xbuf(kind, 1'b1, xbuf_words(msv_export_e'(kind)));
+  end
+  clear_written();
+  exp_rsps.delete();
+  mem_config(100, 100, 2, 8);
+  u_mem.b_lat_min = 10;
+  u_mem.b_lat_max = 10;
+  place[0] = share_exp(2, SHARE_LONG);
+  place[1] = share_exp(3, SHARE_LONG);
+  place[2] = share_exp(1, SHARE_LONG);
+  place[3] = share_exp(5, SHARE_LONG);
+  place[4] = share_exp(0, SHARE_SHORT);
+  place[5] = share_exp(4, SHARE_LONG);
+  joiner = share_exp(0, SHARE_LONG);
+  joiner.slot = SLOT_W'(6);
+  join_aw.delete();
+  join_cycle = 0;
+  join_last = 0;
+  join_grants = 0;
+  join_granted = 0;
+  join_watch = 1;
+  stop = 0;
+  records = 0;
+  fork
+    while (!stop) begin
+      msv_record_t rec;
+      addr_t a;
+      for (int unsigned w = 0; w < 16; w++) rec[32*w+:32] = $urandom;
+      a = (addr_t'(SHARE_BASE + SHARE_REC) << 32) + 64 * (records % 64);
+      put_required = 1;
+      for (int unsigned w = 0; w < 8; w++) put_bytes(a + 8 * w, rec[64*w+:64], 8);
+      put_required = 0;
+      send_rec(0, a, rec);
+      records++;
+    end
+    begin
+      foreach (place[i]) begin
+        expect_export(place[i]);
+        send_exp(place[i]);
+      end
+      wait_count(RSP_EXP, 1, {what, ": one-beat Gram export"});
+
+      // Request in the cycle in which place 5 is granted a burst behind a full output queue
+      waited = 0;
+      @(negedge clk);
+      while (!(u_dma.u_wsched.grant_any && u_dma.u_wsched.grant_idx == 5 &&
+               !u_dma.u_wr.wq_empty &&
+               (32'(u_dma.u_wr.wout_count) + 32'(u_dma.u_wr.data_valid_s1) >= 3)) &&
+             waited < 5000) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 5000, {what, ": place 5 granted behind a full output queue"});
+      expect_export(joiner);
+      exp_req = joiner;
+      exp_req_valid = 1'b1;
+      join_cycle = cycle + 1;
+      check(exp_req_ready, {what, ": place 4 free for the request"});
+      @(negedge clk);
+      exp_req_valid = 1'b0;
+      xread_forbidden[0][0] = 0;
+      wait (join_last != 0);
+      stop = 1;
+    end
+  join
+  wait_count(RSP_EXP, 7, what);
+  wait_count(RSP_REC, records, {what, ": records"});
+  join_watch = 0;
+  turn = int'(join_last - join_cycle);
+  $display("%s: last beat of the joining export's first burst %0d cycles after its join, %0d grants before it",
+           what, turn, join_grants);
+  check(join_grants == 6, $sformatf("%s: %0d grants up to the joining export's, 6 wanted", what,
+                                    join_grants));
+  check(turn <= SHARE_JOIN_REACH, $sformatf("%s: %0d cycles, %0d allowed", what, turn,
+                                            SHARE_JOIN_REACH));
+  foreach (exp_rsps[i]) begin
+    check(!exp_rsps[i].overrun && !exp_rsps[i].bus_error, $sformatf(
+          "%s: export of slot %0d complete", what, exp_rsps[i].slot));
+  end
+  check_written(what, 1);
+  clear_written();
+endtask
+
 // The share test at the response limit of the drain bound and beyond it, with the longest
 // bursts of the build, one-beat and mixed bursts. At the limit every export must keep the drain
 // bound, and beyond it a stopped export must end by its reservation end plus 20 cycles and the
@@ -1441,6 +1563,13 @@ initial begin
     test_write_share(share_latency,
                      $test$plusargs("share_short") ? SHARE_SHORT :
                      $test$plusargs("share_mixed") ? SHARE_MIXED : SHARE_LONG, 6000);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Only the longest turn from a join
+  if ($test$plusargs("share_join")) begin
+    test_join_backlog();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
