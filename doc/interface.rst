@@ -803,7 +803,7 @@ N = 1 with L equal to WRITE_ALLOW there is no further margin. An export
 whose first segment is a column and that joins eight cycles after its
 finish therefore misses the bound by one cycle when N = 1 and L equals
 WRITE_ALLOW, and its response then comes in F − 2 and sets WRITE_OVERRUN.
-For N of 2 or more the margin is at least 14 cycles. When every
+For N of 2 or more it holds with at least 13 cycles to spare. When every
 job was admitted with the reset value of 256, memory that answers every
 write within 256 cycles with ``axi_awready`` and ``axi_wready`` high
 never causes WRITE_OVERRUN, because no export is then stopped and no
