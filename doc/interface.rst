@@ -807,8 +807,9 @@ For N of 2 or more it holds with at least 13 cycles to spare. When every
 job was admitted with the reset value of 256, memory that answers every
 write within 256 cycles with ``axi_awready`` and ``axi_wready`` high
 never causes WRITE_OVERRUN, because no export is then stopped and no
-request waits for a place. The same holds for WRITE_ALLOW 1,000 and
-memory that answers within 1,000 cycles.
+request waits for a place, except in the one-cycle case above when a
+response takes exactly 256 cycles. The same holds for WRITE_ALLOW 1,000
+and memory that answers within 1,000 cycles.
 
 ``make dma-share`` checks every turn against 86 and 82 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
