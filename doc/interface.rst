@@ -698,8 +698,11 @@ finish in one cycle are requested two cycles apart. For finishes one cycle
 apart, the later one is requested two cycles after its own finish when it
 is of a lower kind (U at t, GRAM at t + 1, requests in t + 2 and t + 3),
 and one cycle later otherwise (GRAM at t, U at t + 1, requests in t + 2
-and t + 4). When every request finds a free place, an export joins the
-round at most seven cycles after its producer's finish.
+and t + 4). An export whose first segment is a column (U in FP32, and V
+without Σ) joins one cycle later than that, because the write port loads
+the first column in the cycle after it takes the request. When every
+request finds a free place, an export joins the round at most seven
+cycles after its producer's finish, or eight for such an export.
 
 With ``axi_awready`` and ``axi_wready`` high, a requester's burst sends
 its last beat at most 98 cycles after the last beat of its previous
@@ -796,20 +799,26 @@ E(5k + r) = 98 × r + 4 + (L + 104) × k. The export joins the round at
 most seven cycles after the producer's finish, so its last response
 arrives by the finish plus 7 + E(N) + L, which is no later than F − 3,
 the latest response that still completes the export (see below). For
-N = 1 with L equal to WRITE_ALLOW there is no further margin. When every
+N = 1 with L equal to WRITE_ALLOW there is no further margin. An export
+whose first segment is a column and that joins eight cycles after its
+finish therefore misses the bound by one cycle when N = 1 and L equals
+WRITE_ALLOW, and its response then comes in F − 2 and sets WRITE_OVERRUN.
+For N of 2 or more it holds with at least 13 cycles to spare. When every
 job was admitted with the reset value of 256, memory that answers every
 write within 256 cycles with ``axi_awready`` and ``axi_wready`` high
 never causes WRITE_OVERRUN, because no export is then stopped and no
-request waits for a place. The same holds for WRITE_ALLOW 1,000 and
-memory that answers within 1,000 cycles.
+request waits for a place, except in the one-cycle case above when a
+response takes exactly 256 cycles. The same holds for WRITE_ALLOW 1,000
+and memory that answers within 1,000 cycles.
 
 ``make dma-share`` checks every turn against 86 and 82 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
 and three cycles, for responses after 11 to 601 cycles, including 448 and
-449, with WRITE_ALLOW 256, 448, 449 and 1,000, and checks that no export
-overruns while its responses come within WRITE_ALLOW. Its runs with
+449, and after 1,000 cycles, with WRITE_ALLOW 256, 448, 449 and 1,000,
+and checks that no export overruns while its responses come within
+WRITE_ALLOW. Every run checks the bytes written, and its runs with
 ``axi_awready`` or ``axi_wready`` high in half of the cycles check the
-shares, the export ends and the data written.
+shares and the export ends as well.
 
 An export that misses this condition can still be open at its
 reservation end F, and it is then stopped there as described below. No
