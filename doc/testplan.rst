@@ -604,9 +604,11 @@ out from the interface specification and the schedule. They run in tier
    * - ``request_order``
      - One-burst U and Gram exports whose producers finish one cycle apart
        in either order and in the same cycle, against the first AW of each
-       kind alone on an idle port. The export requested first must go out
-       first, at its lone delay, and a U export requested one or two
-       cycles late must go out that much later than alone.
+       kind alone on an idle port, where U (a column first) must come one
+       cycle after Gram. With Gram at t or t − 1 and U at t, Gram must go
+       first at its lone delay and U two or one cycles later than alone.
+       With U at t and Gram at t + 1 both join in t + 4, so only the
+       first of their AWs is checked against its lone delay.
      - V8
 
 D&C unit test

@@ -668,11 +668,14 @@ endclass
 
 // Request slots of exports whose producers finish in one cycle or one cycle apart. A lone U
 // and a lone Gram export give the cycles from the producer's finish to the first AW on an
-// idle port. The specification gives the request and the join, not the cycle of the AW, so
-// each kind is measured on its own and the pairs are held against it. With one-burst exports:
-//   U at t, Gram at t + 1: U is requested first and goes out as a lone export, then Gram.
-//   Gram at t, U at t + 1: Gram goes first, U is requested in t + 4 and joins no earlier
-//   than one cycle later than a lone export.
+// idle port. A U export in FP32 starts with a column and joins one cycle later than Gram, and
+// the specification gives the request and the join but not the cycle of the AW, so each kind
+// is measured on its own and the pairs are held against it. With one-burst exports:
+//   U at t, Gram at t + 1: U is requested in t + 2 and Gram in t + 3, so both join in t + 4.
+//   Their order in the round is not visible, but the first of their AWs must come as early
+//   as a lone export's.
+//   Gram at t, U at t + 1: Gram goes first at its lone delay, U is requested in t + 4 and
+//   goes out at least one cycle later than alone.
 //   Both at t: Gram goes first, U is requested two cycles later.
 class msv_tb_test_request_order extends msv_tb_ctrl_test;
   function new(msv_tb_env env);
@@ -751,9 +754,14 @@ class msv_tb_test_request_order extends msv_tb_ctrl_test;
                                                                     name));
     if (u_index < 0 || gram_index < 0) return;
     if (offset > 0) begin
-      msv_tb_report::check(u_index < gram_index && u_delay == u_lone, $sformatf(
-                           "%s: U first with a lone U export's %0d cycles expected, U %s Gram, U after %0d",
-                           name, u_lone, (u_index < gram_index) ? "before" : "after", u_delay));
+      msv_tb_report::check((u_index < gram_index) ? u_delay == u_lone :
+                           gram_delay == gram_lone, $sformatf(
+                           "%s: first AW %0d cycles after its finish, a lone export of its kind %0d",
+                           name, (u_index < gram_index) ? u_delay : gram_delay,
+                           (u_index < gram_index) ? u_lone : gram_lone));
+      msv_tb_report::check(u_lone == gram_lone + 1, $sformatf(
+                           "%s: lone U %0d and Gram %0d cycles, so U at t and Gram at t + 1 do not join together",
+                           name, u_lone, gram_lone));
     end else begin
       msv_tb_report::check(gram_index < u_index && gram_delay == gram_lone, $sformatf(
                            "%s: Gram first with a lone Gram export's %0d cycles expected, Gram %s U, Gram after %0d",
