@@ -209,9 +209,11 @@ endclass
 // WRITE_ALLOW at 448, 449, 1,000 and the largest value, each with a U export of 16 bursts
 // (M = 128, T = 8, 4 KB-aligned columns, fewer where M_MAX is smaller) and memory that answers
 // every write 0 to 5 cycles inside the allowance. The export must complete without
-// WRITE_OVERRUN. Two small U jobs then ask for the export's bank, the first one cycle before
-// its reservation end F and the second at F, and only the second may be admitted. Above 448 the drain bound grows by
-// WRITE_ALLOW - 448 for every five bursts after the first five, so F moves by 3 cycles at 449.
+// WRITE_OVERRUN. Two small U jobs of two bursts then ask for the export's bank, the first one
+// cycle before its reservation end F and the second at F, and only the second may be
+// admitted. A U export of one burst could miss its bound by a cycle at L = WRITE_ALLOW, because
+// it starts with a column. Above 448 the drain bound grows by WRITE_ALLOW - 448 for every five
+// bursts after the first five, so F moves by 3 cycles at 449.
 //
 // The largest value cannot be answered inside its allowance in a simulation, so memory answers
 // at once there, and the same-bank job comes 2,000 cycles after the export's producer finish.
@@ -281,7 +283,7 @@ class msv_tb_test_write_allow_edges extends msv_tb_ctrl_test;
     msv_tb_report::check(bursts > 5, $sformatf("%s: %0d U bursts, expected six or more", name,
                                                bursts));
 
-    early = u_job(16, 1);
+    early = u_job(16, 2);
     if (unanswerable) begin
       msv_tb_schedule state;
       state = env.schedule.copy();
@@ -295,7 +297,7 @@ class msv_tb_test_write_allow_edges extends msv_tb_ctrl_test;
       early.expect_outcome(OUTCOME_RELEASE_CONFLICT);
       jobs.push_back(early);
     end else begin
-      late = u_job(16, 1);
+      late = u_job(16, 2);
       release_time = env.schedule.earliest_release(late, 0);
       binding = env.schedule.binding(late, release_time);
       msv_tb_report::check(release_time + msv_tb_schedule::stage_offset(late, 5) == stop_end &&
