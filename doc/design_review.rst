@@ -736,7 +736,10 @@ the write port unit tests.
        TIMEBASE_JUMP, and the jump correction applies to slot-relative
        releases only until admission, after which release_time and
        deadline_time stay as admitted.
-     - Text only. Not run in a test of this change.
+     - Top-level test ``inflight_jump``: a jump onto the release cycle,
+       one in the cycle after a start, and one after a job without
+       exports finished behind an older job's draining export. The
+       slot-relative release across a jump after admission has no test.
    * - V5
      - The higher-priority comparison reads PREFETCH_ALLOW and
        WRITE_ALLOW in a later cycle than the candidate, so a register
@@ -769,7 +772,9 @@ the write port unit tests.
        is presented first, never twice in the cycle it is presented, so
        U at t and GRAM at t + 1 are requested in t + 2 and t + 3, GRAM
        at t and U at t + 1 in t + 2 and t + 4.
-     - Text only. Not simulated.
+     - Top-level test ``request_order``, against the first AW of each
+       kind alone. With U at t and GRAM at t + 1 both join in t + 4, so
+       only the first of their AWs is checked there.
    * - W7 (again)
      - The bank of a burst is not visible at the port, so overlapping
        export areas of concurrent jobs cannot be told apart.
