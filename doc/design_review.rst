@@ -956,3 +956,25 @@ the requirements and the interface and pipeline specifications alone
      - Runs added as in F1, F2 and F5. Place waits and more than 32
        write bursts outstanding at the port are not provoked by any test.
      - ``make dma-share``, ``make dma-test``.
+   * - X11
+     - A lone U export in FP32 is issued one cycle later after its
+       producer's finish than a lone Gram export, which the text did not
+       give.
+     - low
+     - Stated from msv_dma_wsched: an export whose first segment is a
+       column (U in FP32, V without Σ) joins one cycle later, at most
+       eight cycles after its finish. With N = 1 and a response after
+       exactly WRITE_ALLOW cycles it then misses the bound by one cycle.
+       The RTL is unchanged, and the fault is listed.
+     - Top-level test ``request_order`` measures the cycle of each kind.
+       The one-cycle miss is not provoked by a test.
+   * - X12
+     - Top-level test ``overrun_jump`` keeps its victim from any grant
+       before F through the predecessor's bursts in the bank's share,
+       which the new rule no longer allows, and fails with "the victim's
+       export issued a burst".
+     - low
+     - The test premise, not the RTL, is at fault. The victim can be held
+       back by its own share (hold the responses of its own first five
+       bursts) or by AWREADY.
+     - Not yet adapted. The test fails on this RTL.
