@@ -719,11 +719,12 @@ W counted from the join.
 The figures of 98 and 102 take every burst of another bank at 16 beats,
 and the drain bound below is built on them. A burst of the SIGMA and V
 banks has at most 8 beats, because Σ takes ⌈T/4⌉ beats and a V column
-⌈K/4⌉. The longest turns that can occur are therefore 82 cycles after a
-burst (three 16-beat bursts of the Gram and U banks, two 8-beat bursts of
-the SIGMA and V banks, the record and its own 16 beats) and 86 cycles from
-a join (the same with the five beats of the burst ahead still on their
-way).
+⌈K/4⌉. The turns are therefore at most 82 cycles after a burst (three
+16-beat bursts of the Gram and U banks, two 8-beat bursts of the SIGMA and
+V banks, the record and its own 16 beats) and at most 86 cycles from a
+join (the same with the five beats of the burst ahead still on their
+way). With ``axi_wready`` high the output queue does not fill, so fewer
+beats of the burst ahead are left at a join.
 
 The order of the requesters in the round follows the write port's eight
 export places, which exports take as they are requested, so it is not

@@ -149,7 +149,8 @@
   // wb_time of two exports that both end on a write response, with a backward jump between
   // the Gram export's end and the U export's end, or in the cycle after the U export's last
   // B handshake, while its response is still on the way to msv_cmd. The U export ends later
-  // in cycles, so wb_time is the timebase of its B handshake, below that of the Gram end.
+  // in cycles, so wb_time is the timebase of its B handshake, below that of the Gram end in
+  // the first case and from before the jump in the second.
   task automatic test_wb_jump_responses(input bit in_delay);
     job_desc_t d;
     msv_record_t rec;
@@ -179,7 +180,9 @@
     expected = 0;
     if (review_rsp_index(EXPORT_U) == 1 && review_rsp_index(EXPORT_GRAM) == 0) begin
       expected = exp_b_tb[1];
-      check(exp_b_tb[1] < exp_b_tb[0], {name, ": U end below the Gram end on the timebase"});
+      if (!in_delay) begin
+        check(exp_b_tb[1] < exp_b_tb[0], {name, ": U end below the Gram end on the timebase"});
+      end
     end else begin
       check(0, {name, ": Gram answered first, then U"});
     end

@@ -1395,13 +1395,14 @@ endtask
 // places 0 to 3 and 5 (SIGMA and V of both banks, the Gram matrix of bank 1, U of both banks,
 // place 4 freed by a one-beat Gram export of bank 0) and the records keep their slot busy. The
 // Gram export of bank 0 is requested in the cycle in which place 5 is granted a 16-beat burst
-// while the last beat of the burst ahead is read and the output queue and data path are full,
-// so it joins the round behind the records and places 0 to 3 with the most beats ahead of it.
+// while the last beat of the burst ahead is read, so it joins the round behind the records and
+// places 0 to 3 with the most beats ahead of it that W at full rate leaves.
 bit join_watch = 0;
 longint unsigned join_cycle = 0;
 longint unsigned join_last = 0;
 int unsigned join_grants = 0;
 bit join_granted = 0;
+int unsigned join_queued = 0;
 int unsigned join_aw[$];
 
 always @(posedge clk) begin
@@ -1476,13 +1477,12 @@ task automatic test_join_backlog();
       waited = 0;
       @(negedge clk);
       while (!(u_dma.u_wsched.grant_any && u_dma.u_wsched.grant_idx == 5 &&
-               !u_dma.u_wr.wq_empty &&
-               (32'(u_dma.u_wr.wout_count) + 32'(u_dma.u_wr.data_valid_s1) >= 3)) &&
-             waited < 5000) begin
+               !u_dma.u_wr.wq_empty) && waited < 5000) begin
         @(negedge clk);
         waited++;
       end
-      check(waited < 5000, {what, ": place 5 granted behind a full output queue"});
+      check(waited < 5000, {what, ": place 5 granted while the burst ahead is read"});
+      join_queued = int'(u_dma.u_wr.wout_count) + int'(u_dma.u_wr.data_valid_s1);
       expect_export(joiner);
       exp_req = joiner;
       exp_req_valid = 1'b1;
@@ -1499,8 +1499,8 @@ task automatic test_join_backlog();
   wait_count(RSP_REC, records, {what, ": records"});
   join_watch = 0;
   turn = int'(join_last - join_cycle);
-  $display("%s: last beat of the joining export's first burst %0d cycles after its join, %0d grants before it",
-           what, turn, join_grants);
+  $display("%s: last beat of the joining export's first burst %0d cycles after its join, %0d grants up to it, %0d beats queued behind the data path at the join",
+           what, turn, join_grants, join_queued);
   check(join_grants == 6, $sformatf("%s: %0d grants up to the joining export's, 6 wanted", what,
                                     join_grants));
   check(turn <= SHARE_JOIN_REACH, $sformatf("%s: %0d cycles, %0d allowed", what, turn,
