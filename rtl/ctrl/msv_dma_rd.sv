@@ -153,8 +153,13 @@ module msv_dma_rd
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
+  // AR payload, reset so that the port is known from reset on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_arid   <= '0;
+      axi_araddr <= '0;
+      axi_arlen  <= '0;
+    end else if (ar_load) begin
       axi_arid   <= desc_grant ? ID_DESC : ID_CHAN;
       axi_araddr <= desc_grant ? desc_buf.addr : pfq_rd_addr;
       axi_arlen  <= desc_grant ? DESC_LEN : pfq_rd_len;

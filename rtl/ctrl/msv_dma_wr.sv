@@ -133,9 +133,10 @@ module msv_dma_wr
       .count     (aw_count)
   );
 
+  // The queue storage is not reset, so the payloads are held at zero while no beat is offered
   assign axi_awvalid = !aw_empty;
-  assign axi_awaddr  = aw_head[AW_W-1:WLEN_W];
-  assign axi_awlen   = 8'(aw_head[WLEN_W-1:0]);
+  assign axi_awaddr  = aw_empty ? '0 : aw_head[AW_W-1:WLEN_W];
+  assign axi_awlen   = aw_empty ? '0 : 8'(aw_head[WLEN_W-1:0]);
 
   // Write data bursts
   msv_dma_fifo #(
@@ -223,9 +224,9 @@ module msv_dma_wr
   );
 
   assign axi_wvalid = !wout_empty;
-  assign axi_wdata = wout_head[WOUT_W-1-:AXI_DATA_W];
-  assign axi_wstrb = wout_head[AXI_STRB_W:1];
-  assign axi_wlast = wout_head[0];
+  assign axi_wdata = wout_empty ? '0 : wout_head[WOUT_W-1-:AXI_DATA_W];
+  assign axi_wstrb = wout_empty ? '0 : wout_head[AXI_STRB_W:1];
+  assign axi_wlast = !wout_empty && wout_head[0];
 
   // Response tracking
   assign btrack_push.record = wsched_wr_burst.record;
