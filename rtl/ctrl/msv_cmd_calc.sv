@@ -288,17 +288,23 @@ module msv_cmd_calc
   // Absolute cycles
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      logic [CYCLE_W-1:0] r;
+      logic [ CYCLE_W-1:0] r;
+      logic [OFFSET_W-1:0] gram_off;
+      logic [OFFSET_W-1:0] sv_off;
+      logic [OFFSET_W-1:0] u_off;
       r = off_s4.release_time;
+      gram_off = off_s4.off2 + off_s4.drain_gram + off_s4.extra_gram;
+      sv_off = off_s4.off5 + off_s4.drain_sv + off_s4.extra_sv;
+      u_off = off_s4.off_finish + off_s4.drain_u + off_s4.extra_u;
       sched_s5.stage1_start <= r;
       sched_s5.stage2_start <= r + CYCLE_W'(off_s4.off2);
       sched_s5.stage3_start <= r + CYCLE_W'(off_s4.off3);
       sched_s5.stage4_start <= r + CYCLE_W'(off_s4.off4);
       sched_s5.stage5_start <= r + CYCLE_W'(off_s4.off5);
       sched_s5.stage5_finish <= r + CYCLE_W'(off_s4.off_finish);
-      sched_s5.gram_end <= r + CYCLE_W'(off_s4.off2 + off_s4.drain_gram + off_s4.extra_gram);
-      sched_s5.sv_end <= r + CYCLE_W'(off_s4.off5 + off_s4.drain_sv + off_s4.extra_sv);
-      sched_s5.u_end <= r + CYCLE_W'(off_s4.off_finish + off_s4.drain_u + off_s4.extra_u);
+      sched_s5.gram_end <= r + CYCLE_W'(gram_off);
+      sched_s5.sv_end <= r + CYCLE_W'(sv_off);
+      sched_s5.u_end <= r + CYCLE_W'(u_off);
       sched_s5.lead_limit <= r - CYCLE_W'(off_s4.prefetch_allow) - CYCLE_W'(LEAD_MARGIN);
       sched_s5.prefetch_limit <= r - CYCLE_W'(off_s4.prefetch_allow);
       sched_s5.granules <= off_s4.granules;
