@@ -872,7 +872,9 @@ the requirements and the interface and pipeline specifications alone
        burst. The Exports section says so and keeps 102 and 98 for the
        drain bound.
      - ``make dma-share`` and ``make dma-test`` check every turn against
-       86 and 82 cycles.
+       86 and 82 cycles. The longest turn after a burst in the share runs
+       is 82 cycles, and the join run behind the longest backlog that W
+       at full rate leaves (two queued beats) measures 84.
    * - F6
      - The matrix-vector reads of the Householder store enabled every
        lane bank, also lanes at or below the step and at or above K.

@@ -724,7 +724,9 @@ banks has at most 8 beats, because Σ takes ⌈T/4⌉ beats and a V column
 V banks, the record and its own 16 beats) and at most 86 cycles from a
 join (the same with the five beats of the burst ahead still on their
 way). With ``axi_wready`` high the output queue does not fill, so fewer
-beats of the burst ahead are left at a join.
+beats of the burst ahead are left at a join. ``make dma-share`` joins an
+export behind the longest backlog that the port then builds, and its
+first burst ends 84 cycles after the join.
 
 The order of the requesters in the round follows the write port's eight
 export places, which exports take as they are requested, so it is not

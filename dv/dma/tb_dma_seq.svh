@@ -1501,7 +1501,7 @@ task automatic test_join_backlog();
   turn = int'(join_last - join_cycle);
   $display("%s: last beat of the joining export's first burst %0d cycles after its join, %0d grants up to it, %0d beats queued behind the data path at the join",
            what, turn, join_grants, join_queued);
-  check(join_grants == 6, $sformatf("%s: %0d grants up to the joining export's, 6 wanted", what,
+  check(join_grants == 7, $sformatf("%s: %0d grants up to the joining export's, 7 wanted", what,
                                     join_grants));
   check(turn <= SHARE_JOIN_REACH, $sformatf("%s: %0d cycles, %0d allowed", what, turn,
                                             SHARE_JOIN_REACH));
