@@ -147,8 +147,9 @@ Every burst is INCR with ``axsize`` 5 (32 bytes a beat), ``axlock`` 0,
      - AW ID 0
      - Bursts of at most 16 beats
 
-At most 16 read bursts and 32 write bursts are outstanding, the write
-bursts in fixed shares per export bank (section Exports). Responses of
+At most 16 read bursts and 42 write bursts are outstanding, the write
+bursts in fixed shares per export bank and bursts of stopped exports
+(section Exports). Responses of
 one ID return in order as AXI requires, and the block relies on it. Read data of the two IDs
 may interleave beat by beat. The block always accepts read data and write
 responses (``axi_rready`` and ``axi_bready`` are high outside reset). Write data of a burst follows its address in
@@ -204,9 +205,11 @@ header ``sw/msv_regs.h`` gives the same map.
      - WRITE_ALLOW
      - RW
      - 256
-     - Write-latency allowance added to every export drain bound, read
-       by each job when its admission check begins. The bound is formed
-       at full width and never wraps
+     - Write-latency allowance of every export drain bound (section
+       Admission), bits 31:0, read by each job when its admission check
+       begins. Every value is legal and reads back as written. The bound
+       is formed with 40 bits and added to the 64-bit internal cycle
+       counter, so it never wraps
    * - 0x01C
      - TRUNC_FRAC
      - RW
@@ -626,17 +629,25 @@ Admission
   An admitted job reserves every stage and engine up to its scheduled
   finish there, its granules, and each export bank it requests from the
   producer's start to the producer's finish plus the drain bound
-  ``D = 112 × N + WRITE_ALLOW``, where N is the number of write bursts
-  that the write port forms for the export (section Exports). The 112
-  cycles a burst cover both waits of the write port. A burst ends at most
-  98 cycles after the burst before it, or 102 cycles after its bank joins
-  the round, and a bank that holds all five of its write tracker entries
-  waits at most 450 cycles for one while write responses come within 448
-  cycles, so five consecutive bursts of an export take at most 552 of the
-  560 cycles booked for them. SIGMA and V
-  share one bank, so its N counts the bursts of both that the job
+
+  ``D = 112 × N + WRITE_ALLOW + ⌊(N − 1)/5⌋ × max(0, WRITE_ALLOW − 448)``
+
+  where N is the number of write bursts that the write port forms for the
+  export (section Exports). The 112 cycles a burst cover both waits of the
+  write port. A burst ends at most 98 cycles after the burst before it, or
+  102 cycles after its bank joins the round. A bank that holds all five of
+  its write tracker entries waits for the response of the oldest, and
+  rejoins two cycles after it. With responses that come within 448 cycles,
+  five consecutive bursts of an export therefore take at most 552 of the
+  560 cycles booked for them. A WRITE_ALLOW above 448 allows slower
+  responses, and every full share of five bursts then waits up to
+  WRITE_ALLOW − 448 cycles longer, which the last term books for every
+  burst after the first five, once per five bursts. For example, N = 11
+  with WRITE_ALLOW 1,000 gives D = 1,232 + 1,000 + 2 × 552 = 3,336. SIGMA
+  and V share one bank, so its N counts the bursts of both that the job
   requests (T = 13 and K = 16 with a 4 KB-aligned ``sv_addr`` give one Σ
-  burst and 13 V bursts, N = 14 and D = 1,568 + WRITE_ALLOW).
+  burst and 13 V bursts, N = 14 and D = 1,568 + WRITE_ALLOW at a
+  WRITE_ALLOW of 448 or less).
   Reservations are kept on an internal cycle counter, not on the
   timebase.
 
@@ -673,17 +684,25 @@ buffer, so W has no idle cycle between bursts. Once a requester has joined
 the round, no other requester gets a second burst before it gets one.
 
 A requester joins the round in the cycle in which it has a burst to send
-and a free entry of its write tracker share. The export is requested
-from the write port two cycles after the producer's finish, and it joins
-the round in the next cycle. Requests go out one a cycle, the pending one
-of the lowest kind first (GRAM, then SIGMA and V, then U), except that a
-request is not repeated in the cycle in which it is presented. Producers
-of several kinds that finish in one cycle are therefore requested two
-cycles apart. For finishes one cycle apart, the later one is requested
-two cycles after its own finish when it is of a lower kind (U at t, GRAM
-at t + 1, requests in t + 2 and t + 3), and one cycle later otherwise
-(GRAM at t, U at t + 1, requests in t + 2 and t + 4). An export joins the
-round at most seven cycles after its producer's finish.
+and a free entry of its write tracker share. The write port holds up to
+eight exports, one in each of its places, and exports are requested from
+it one at a time. The export is requested two cycles after the producer's
+finish. When a place is free the write port takes the request in that
+cycle, and the export joins the round in the next cycle. Requests are
+presented one a cycle, the pending one of the lowest kind first (GRAM,
+then SIGMA and V, then U), except that a request is not repeated in the
+cycle in which it is presented. A presented request stays presented until
+the write port takes it, so a request that waits for a place holds back
+every later request, whatever its kind. Producers of several kinds that
+finish in one cycle are requested two cycles apart. For finishes one cycle
+apart, the later one is requested two cycles after its own finish when it
+is of a lower kind (U at t, GRAM at t + 1, requests in t + 2 and t + 3),
+and one cycle later otherwise (GRAM at t, U at t + 1, requests in t + 2
+and t + 4). An export whose first segment is a column (U in FP32, and V
+without Σ) joins one cycle later than that, because the write port loads
+the first column in the cycle after it takes the request. When every
+request finds a free place, an export joins the round at most seven
+cycles after its producer's finish, or eight for such an export.
 
 With ``axi_awready`` and ``axi_wready`` high, a requester's burst sends
 its last beat at most 98 cycles after the last beat of its previous
@@ -697,6 +716,18 @@ four beats in the output queue and a whole burst granted behind them),
 and that whole burst is one of the five, so the last beat is beat 103 on
 W counted from the join.
 
+The figures of 98 and 102 take every burst of another bank at 16 beats,
+and the drain bound below is built on them. A burst of the SIGMA and V
+banks has at most 8 beats, because Σ takes ⌈T/4⌉ beats and a V column
+⌈K/4⌉. The turns are therefore at most 82 cycles after a burst (three
+16-beat bursts of the Gram and U banks, two 8-beat bursts of the SIGMA and
+V banks, the record and its own 16 beats) and at most 86 cycles from a
+join (the same with the five beats of the burst ahead still on their
+way). With ``axi_wready`` high the output queue does not fill, so fewer
+beats of the burst ahead are left at a join. ``make dma-share`` joins an
+export behind the longest backlog that the port then builds, and its
+first burst ends 84 cycles after the join.
+
 The order of the requesters in the round follows the write port's eight
 export places, which exports take as they are requested, so it is not
 visible at the port and the bank of a burst is known only from its
@@ -709,58 +740,97 @@ concurrent jobs whose areas overlap therefore cannot be told apart at the
 port, and the end of each is then known only within the bounds above.
 
 A burst is outstanding from its grant to the handshake of its write
-response. At most 32 write bursts are outstanding, in fixed shares of the
-write tracker: each export bank may hold five and the records two. A burst
-holds an entry of its requester's share from the cycle after its grant,
-which comes before its address handshake, through the cycle after the
-handshake of its response. A requester whose whole share is in use
-therefore leaves the round and joins it again two cycles after the
-response of its oldest burst. A bank never waits for a tracker entry that
-another bank holds. Every write carries AW ID 0, however, so responses
-return in issue order over all banks, and a slow response also delays the
-responses of every burst issued after it. We take the response latency L
-of a burst from the handshake of its last beat to the handshake of its
-response at the port, including any wait behind older responses.
+response. The write tracker has fixed shares: each export bank may hold
+five outstanding bursts and the records two. A burst holds an entry of its
+requester's share from the cycle after its grant, which comes before its
+address handshake, through the cycle after the handshake of its response.
+A requester whose whole share is in use therefore leaves the round and
+joins it again two cycles after the response of its oldest burst. A bank
+never waits for a tracker entry that another bank holds. Every write
+carries AW ID 0, however, so responses return in issue order over all
+banks, and a slow response also delays the responses of every burst
+issued after it. We take the response latency L of a burst from the
+handshake of its last beat to the handshake of its response at the port,
+including any wait behind older responses.
 
-The share belongs to the bank, not to one export. The bursts of a stopped
-export keep their entries until their responses arrive, and the next
-export of that bank waits for them as for its own. That export can then
-carry WRITE_OVERRUN itself, even when its own responses come in time.
-The write port also holds at most eight exports, so a request can wait
-for a place while three or more stopped exports still wait for
-responses.
+An export that is stopped at its reservation end (see below) gives its
+bank's share back in the cycle of the stop. Its bursts still outstanding
+are then tracked outside the shares until their responses arrive, so the
+next export of that bank has all five entries from its request. Each of
+the write port's eight export places holds at most five outstanding
+bursts, so at most 40 export bursts and 42 write bursts in all are
+outstanding. A stopped export delays the next export of its bank in two
+ways only. A response of the new export that waits behind an older one
+counts that wait in its L, like a wait behind any other bank, and the
+stopped export holds a place until its responses have arrived.
 
-The drain bound holds for an export when no stopped export has write
-bursts outstanding at its request and, from the request until its last
-response, ``axi_awready`` and ``axi_wready`` are high and every write
-response on the port arrives with L no larger than WRITE_ALLOW and 448.
+The place of an export is free in the third cycle after the write
+response of its last granted burst, and a request presented in that cycle
+takes it. An export stopped at F that never had a burst granted frees its
+place in F + 2, and one stopped with bursts still to grant frees it no
+earlier than F + 2. The write port answers one export a cycle, and an
+export whose end is a write response goes first, so an export that frees
+its place without a response after F takes one cycle longer for each
+other export that answers in the same cycle. A bank has at most one export
+that has not been stopped, so a request waits for a place only while all
+eight places are held, which needs three or more stopped exports that
+still hold theirs. A request that is still waiting at its own reservation
+end F is flagged and ends at F as described below. It stays presented,
+takes the next place that frees, and its export is stopped in the next
+cycle with no burst granted, so that place is free again two cycles after
+the stop.
+
+The drain bound holds for an export when no request waits for a place
+from its producer's finish until the write port takes its request, and,
+from its request until its last response, ``axi_awready`` and
+``axi_wready`` are high and the write response of each of its own bursts
+arrives with L no larger than the WRITE_ALLOW that its job read at its
+admission check. Responses of other exports, stopped ones included, do not
+enter the condition except through the wait they add to its own L. Note
+that L is at least one cycle, so at WRITE_ALLOW 0 no export has this
+guarantee.
 Counted from the cycle in which the export joins the round, burst j then
 sends its last beat no later than E(j), where E(1) = 102,
 E(j) = E(j − 1) + 98 for 2 ≤ j ≤ 5, and
-E(j) = max(E(j − 1) + 98, E(j − 5) + 552) for j > 5, since burst j waits
-at most 448 + 2 cycles for the entry of burst j − 5 and then rejoins with
-a turn of 102. This gives E(5k + r) = 98 × r + 4 + 552 × k ≤ 112 × j − 10
-for 1 ≤ r ≤ 5. The export joins the round at most seven cycles after the
-producer's finish, so its last response arrives by the finish plus
-112 × N − 3 + WRITE_ALLOW, which is F − 3, the latest response that
-still completes the export (see below). There is no further margin. At the
-reset value of 256, memory that answers every write within 256 cycles
-with ``axi_awready`` and ``axi_wready`` high never causes WRITE_OVERRUN.
-``make dma-share`` checks every turn against 102 and 98 cycles, burst j
+E(j) = max(E(j − 1) + 98, E(j − 5) + 104 + max(L, 448)) for j > 5,
+with L the largest latency of its responses, since burst j waits for the
+response of burst j − 5 and two cycles more for its entry and then
+rejoins with a turn of 102. The largest latency of 448 or less gives
+E(5k + r) = 98 × r + 4 + 552 × k for 1 ≤ r ≤ 5, which is at most
+112 × j − 10. A larger one gives
+E(5k + r) = 98 × r + 4 + (L + 104) × k. The export joins the round at
+most seven cycles after the producer's finish, so its last response
+arrives by the finish plus 7 + E(N) + L, which is no later than F − 3,
+the latest response that still completes the export (see below). For
+N = 1 with L equal to WRITE_ALLOW there is no further margin. An export
+whose first segment is a column and that joins eight cycles after its
+finish therefore misses the bound by one cycle when N = 1 and L equals
+WRITE_ALLOW, and its response then comes in F − 2 and sets WRITE_OVERRUN.
+For N of 2 or more it holds with at least 13 cycles to spare. When every
+job was admitted with the reset value of 256, memory that answers every
+write within 256 cycles with ``axi_awready`` and ``axi_wready`` high
+never causes WRITE_OVERRUN, because no export is then stopped and no
+request waits for a place, except in the one-cycle case above when a
+response takes exactly 256 cycles. The same holds for WRITE_ALLOW 1,000
+and memory that answers within 1,000 cycles.
+
+``make dma-share`` checks every turn against 86 and 82 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
 and three cycles, for responses after 11 to 601 cycles, including 448 and
-449, and with WRITE_ALLOW 449 and 1,000. Its runs with ``axi_awready`` or
-``axi_wready`` high in half of the cycles check only the shares and the
-export ends.
+449, and after 1,000 cycles, with WRITE_ALLOW 256, 448, 449 and 1,000,
+and checks that no export overruns while its responses come within
+WRITE_ALLOW. Every run checks the bytes written, and its runs with
+``axi_awready`` or ``axi_wready`` high in half of the cycles check the
+shares and the export ends as well.
 
 An export that misses this condition can still be open at its
 reservation end F, and it is then stopped there as described below. No
 burst of it is granted from F on. Every burst granted before F is issued,
 also a burst granted in F − 1, whose address handshake comes in F or
-later, because a raised ``axi_awvalid`` is never withdrawn. Every beat of
-the export that is read from the export buffer in F or later carries
-WSTRB low, and only beats read up to F − 1, which hold the job's own
-data, are written. A burst granted in F − 1 is therefore written whole
+later, because a raised ``axi_awvalid`` is never withdrawn. A beat of
+the export that would be read from the export buffer in F or later is not
+read and is sent with zero data and WSTRB low, and only beats read up to
+F − 1, which hold the job's own data, are written. A burst granted in F − 1 is therefore written whole
 with WSTRB low. At F at most 21 beats of the write port are still to be
 sent: the last beat of the burst on its way to W, one whole burst
 granted behind it and up to four beats in the output queue. With
@@ -790,11 +860,14 @@ banks reach their reservation ends in the same cycle, and no beat of it
 carries data of a newer job. Its end is the later, in cycles, of F and
 the cycle of the write response of its last granted burst. An export
 that was stopped before any burst of it was granted therefore ends
-exactly at F. wb_time takes the timebase of the end cycle. That is the
-producer's finish plus D on the timebase unless a timebase jump is seen
-in a cycle after the finish up to and including the end cycle (F
-included). After a backward jump wb_time can therefore be below
-finish_time. For example, a Gram export at K = 12 (20 beats) at a 4
+exactly at F. wb_time takes the timebase of the end cycle. For an export
+that ends at F that is the producer's finish plus D on the timebase, and
+for one that ends later it is the timebase of the cycle of its last
+write response, unless a timebase jump is seen in a cycle after the
+finish up to and including the end cycle (F included). Of the exports of
+a job, the one that ends last in cycles gives wb_time, even when a
+backward jump between two ends gives it the lower timebase. After a
+backward jump wb_time can therefore be below finish_time. For example, a Gram export at K = 12 (20 beats) at a 4
 KB-aligned ``gram_addr`` with WRITE_ALLOW 256 ends 480 cycles after stage
 1 finished if the write port never served it.
 
@@ -1086,6 +1159,12 @@ Concurrent events
        burst
    * - Export request on a bank whose stopped export still has write
        bursts outstanding
-     - The old bursts hold the bank's tracker share until their
-       responses arrive. The new export waits for them and can carry
+     - The new export has the whole share of the bank. Its responses
+       follow the old ones in issue order, and it carries WRITE_OVERRUN
+       only when it misses the drain bound's condition (a place for its
+       request, the ready signals, or its own L)
+   * - Export request while all eight places of the write port are held
+       (three or more of them by stopped exports)
+     - The request waits for a place, and so do the requests behind it.
+       The drain bound does not hold for any of them, and each can carry
        WRITE_OVERRUN
