@@ -881,8 +881,8 @@ the requirements and the interface and pipeline specifications alone
      - low
      - A matrix-vector row reads only the lanes of the trailing block,
        the ones the lane tree takes (msv_hh).
-     - ``make hh-test-k8`` and ``hh-test-k16`` with dumps byte-identical
-       to the old RTL.
+     - ``make hh-test-k8``, ``hh-test-k16`` and ``hh-test-k32`` with
+       dumps byte-identical to the old RTL.
    * - X1
      - The three-stopped-exports row let a request wait with only three
        of eight places held.
@@ -980,3 +980,13 @@ the requirements and the interface and pipeline specifications alone
        back by its own share (hold the responses of its own first five
        bursts) or by AWREADY.
      - Not yet adapted. The test fails on this RTL.
+   * - G1
+     - The gate-level check of the msv_dma netlist from X (K_MAX 8) left
+       ``axi_arid``, ``axi_araddr``, ``axi_arlen``, ``axi_awaddr``,
+       ``axi_awlen``, ``axi_wdata``, ``axi_wstrb`` and ``axi_wlast`` X
+       until their first burst.
+     - medium
+     - The AR payload flops are reset, and the AW and W payloads are held
+       at zero while their queue is empty (msv_dma_rd, msv_dma_wr).
+     - ``make dma-test`` (K_MAX 8) and ``make dma-share`` on the change.
+       The gate-level check was not run again here.
