@@ -40,3 +40,6 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
+
+# Layout: per-corner sign-off figures after the final report
+export POST_FINAL_REPORT_TCL = $(MSV_ROOT)/syn/pnr_corners.tcl

@@ -1,0 +1,124 @@
+# Layout of each block with the OpenROAD flow, outside CI
+PNR_DIR = build/pnr/$(BUILD)
+PNR_UNIT_DIR = $(PNR_DIR)/$(UNIT)
+PNR_RESULTS = build/pnr/results.txt
+PNR_CORES ?= 2
+
+# Blocks of make pnr as unit@build, smallest first, with the utilization of memory blocks
+PNR_BLOCKS ?= msv_fp_i2f@default msv_fp_f2i16@default msv_fp_add@default msv_fp_mul@default \
+              msv_fp_div@default msv_fp_recip@default msv_fp_sqrt@default msv_fp_cmac@default \
+              msv_reflstore@default msv_regs@default msv_xbuf@default msv_dma_pfq@default \
+              msv_dma_wsched@default msv_dma_rd@default msv_dma_wr@default \
+              msv_cmd_time@default msv_cmd_fetch@default msv_cmd_exports@default \
+              msv_cmd_calc@default msv_cmd_jobs@default msv_cmd_admit@default \
+              msv_gram_lane@default msv_dcsec_lane@default msv_dc_seq@default \
+              msv_dc_outbank@default msv_ubuild_tree@default msv_ubuild_pack@default \
+              msv_fp_lane_tree@k8 msv_back_sigma@k8 msv_back_store@k8 msv_back_sort@k8 \
+              msv_hh_scalar@k8 msv_chbuf@k8 msv_hh_store@k8 msv_dcvec_lane@k8
+PNR_UTIL_msv_reflstore = 20
+PNR_UTIL_msv_xbuf = 20
+PNR_UTIL_msv_chbuf = 10
+PNR_UTIL_msv_hh_store = 10
+PNR_UTIL_msv_back_store = 10
+PNR_UTIL_msv_dc_outbank = 15
+PNR_UTIL_msv_ubuild_pack = 20
+PNR_UTIL_msv_dcvec_lane = 20
+CORE_UTILIZATION ?= $(or $(PNR_UTIL_$(UNIT)),40)
+
+PNR_CAP ?=
+# Flow target to stop at, such as synth or place, for a look at a block before routing it
+PNR_STAGE ?= finish
+PNR_ABC_AREA ?= 0
+PNR_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+           DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSV_ROOT=$(CURDIR) UNIT=$(UNIT) \
+           MSV_FILES="$(addprefix $(CURDIR)/,$(SYN_FILES))" \
+           VERILOG_DEFINES="$(SYN_DEFINES)" ABC_AREA=$(PNR_ABC_AREA) \
+           VERILOG_TOP_PARAMS="$(SYN_PARAMS)" CORE_UTILIZATION=$(CORE_UTILIZATION) \
+           NUM_CORES=$(PNR_CORES) WORK_HOME=$(CURDIR)/$(PNR_UNIT_DIR)
+
+.PHONY: pnr pnr-block pnr-report
+
+# One block with UNIT set, otherwise every block of the table
+ifneq ($(strip $(UNIT)),)
+pnr: pnr-block
+else
+PNR_TARGETS = $(addprefix pnr-block/,$(PNR_BLOCKS))
+pnr: $(PNR_TARGETS)
+	@python3 syn/pnr_report.py $(PNR_BLOCKS)
+
+$(PNR_TARGETS): pnr-block/%: FORCE
+	-@$(MAKE) --no-print-directory pnr-block UNIT=$(firstword $(subst @, ,$*)) \
+	  BUILD=$(lastword $(subst @, ,$*))
+endif
+
+pnr-block:
+	@mkdir -p $(PNR_UNIT_DIR)
+	@echo "pnr: $(UNIT) at $(BUILD), utilization $(CORE_UTILIZATION), log in $(PNR_UNIT_DIR)/flow.log"
+	@$(PNR_CAP) $(PNR_FLOW) $(PNR_STAGE) >> $(PNR_UNIT_DIR)/flow.log 2>&1 || \
+	  { echo "pnr: $(UNIT) at $(BUILD) stopped, see $(PNR_UNIT_DIR)/flow.log"; tail -5 $(PNR_UNIT_DIR)/flow.log; }
+ifeq ($(PNR_STAGE),finish)
+	@python3 syn/pnr_report.py $(UNIT)@$(BUILD) | tee -a $(PNR_RESULTS)
+endif
+
+pnr-report:
+	@python3 syn/pnr_report.py $(PNR_BLOCKS)
+
+# Gate-level check: each unit's netlist at GATE_BUILD in place of its RTL in one top-level
+# test, and the reset check from X in Icarus of that netlist and of every routed block
+GATE_BUILD ?= k8
+GATE_TEST ?= single
+GATE_SEED ?= 1
+GATE_UNITS ?= msv_regs msv_reflstore msv_fp_add msv_fp_mul
+GATE_DIR = build/gate/$(GATE_BUILD)
+GATE_UNIT_DIR = $(GATE_DIR)/$(UNIT)
+GATE_NETLIST = $(GATE_UNIT_DIR)/flow/results/asap7/$(UNIT)/base/1_2_yosys.v
+GATE_RESULTS = build/gate/results.txt
+STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_COMB_MODELS = $(sort $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(STDCELL_DIR)/*RVT*.v)))
+GATE_RTL = $(shell grep -l -E '^module $(UNIT)\b' $$(find rtl -name '*.sv'))
+GATE_CHECKERS = $(filter-out $(shell grep -l -E '^bind $(UNIT) ' $(CHECKERS)) \
+                  rtl/dc/msv_dcvec_lane_chk.sv rtl/dc/msv_dc_decode_chk.sv,$(CHECKERS))
+
+.PHONY: gate gate-unit gate-blocks
+
+gate:
+	@mkdir -p build/gate
+	@rm -f $(GATE_RESULTS)
+	@status=0; for unit in $(GATE_UNITS); do \
+	  $(MAKE) --no-print-directory gate-unit UNIT=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory gate-blocks || status=1; \
+	cat $(GATE_RESULTS); exit $$status
+
+# One unit: netlist, reset check from X, then the top-level test with the netlist in place
+gate-unit:
+	@mkdir -p $(GATE_UNIT_DIR)
+	@test -f $(GATE_NETLIST) || $(PNR_CAP) env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSV_ROOT=$(CURDIR) UNIT=$(UNIT) \
+	  MSV_FILES="$(addprefix $(CURDIR)/,$(SYN_FILES))" VERILOG_DEFINES="$(SYN_DEFINES)" \
+	  ABC_AREA=1 VERILOG_TOP_PARAMS="$(SYN_PARAMS)" NUM_CORES=$(PNR_CORES) \
+	  WORK_HOME=$(CURDIR)/$(GATE_UNIT_DIR)/flow synth > $(GATE_UNIT_DIR)/synth.log 2>&1 || \
+	  { echo "$(UNIT) $(GATE_BUILD) netlist FAIL: synthesis, see $(GATE_UNIT_DIR)/synth.log" | tee -a $(GATE_RESULTS); exit 1; }
+	@python3 dv/gate/xstart.py $(GATE_NETLIST) --top $(UNIT) --out $(GATE_UNIT_DIR)/xstart \
+	  | sed 's/^/xstart $(GATE_BUILD) /' | tee -a $(GATE_RESULTS); test $${PIPESTATUS[0]} -eq 0
+	@{ grep '^+define' rtl/builds/msv_$(GATE_BUILD).f; \
+	  $(foreach file,$(filter-out $(GATE_RTL),$(SYN_FILES)),echo $(file);) \
+	  echo $(GATE_NETLIST); $(foreach model,$(GATE_COMB_MODELS),echo $(model);) \
+	  echo dv/gate/asap7_seq_2state.v; } > $(GATE_UNIT_DIR)/files.f
+	@$(MAKE) --no-print-directory tb-build BUILD=$(GATE_BUILD) TB_BUILD=$(GATE_UNIT_DIR)/tb \
+	  TB_RTL_F=$(GATE_UNIT_DIR)/files.f TB_CHECKER_FILES="$(GATE_CHECKERS)" > $(GATE_UNIT_DIR)/tb.log 2>&1 || \
+	  { echo "$(UNIT) $(GATE_BUILD) top-level FAIL: testbench build, see $(GATE_UNIT_DIR)/tb.log" | tee -a $(GATE_RESULTS); exit 1; }
+	@$(MAKE) --no-print-directory tb-run BUILD=$(GATE_BUILD) TB_BUILD=$(GATE_UNIT_DIR)/tb \
+	  TB_RTL_F=$(GATE_UNIT_DIR)/files.f TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
+	  | sed 's/^/$(UNIT) $(GATE_BUILD) netlist in top-level test: /' | tee -a $(GATE_RESULTS); \
+	  test $${PIPESTATUS[0]} -eq 0
+
+# Reset check from X of the routed netlist of every block of make pnr that has one
+gate-blocks:
+	@mkdir -p build/gate
+	@status=0; for block in $(PNR_BLOCKS); do \
+	  unit=$${block%@*}; build=$${block#*@}; \
+	  python3 dv/gate/xstart.py build/pnr/$$build/$$unit/results/asap7/$$unit/base/6_final.v \
+	    --top $$unit --out build/gate/blocks/$$build/$$unit | sed "s/^/xstart routed $$build /" \
+	    | tee -a $(GATE_RESULTS); test $${PIPESTATUS[0]} -eq 0 || status=1; \
+	done; exit $$status
