@@ -90,7 +90,9 @@ gate:
 	$(MAKE) --no-print-directory gate-blocks || status=1; \
 	cat $(GATE_RESULTS); exit $$status
 
-# One unit: netlist, reset check from X, then the top-level test with the netlist in place
+# One unit: netlist, reset check from X, then the top-level test with the netlist in place.
+# An operator netlist is verilated once as its own block, because hundreds of inlined copies
+# exhaust the memory of the build.
 gate-unit:
 	@mkdir -p $(GATE_UNIT_DIR)
 	@test -f $(GATE_NETLIST) || $(PNR_CAP) env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
@@ -100,11 +102,13 @@ gate-unit:
 	  WORK_HOME=$(CURDIR)/$(GATE_UNIT_DIR)/flow synth > $(GATE_UNIT_DIR)/synth.log 2>&1 || \
 	  { echo "$(UNIT) $(GATE_BUILD) netlist FAIL: synthesis, see $(GATE_UNIT_DIR)/synth.log" | tee -a $(GATE_RESULTS); exit 1; }
 	@python3 dv/gate/xstart.py $(GATE_NETLIST) --top $(UNIT) --out $(GATE_UNIT_DIR)/xstart \
-	  | sed 's/^/xstart $(GATE_BUILD) /' | tee -a $(GATE_RESULTS); test $${PIPESTATUS[0]} -eq 0
+	  | sed 's/^/xstart $(GATE_BUILD) /' | tee -a $(GATE_RESULTS); echo $${PIPESTATUS[0]} > $(GATE_UNIT_DIR)/xstart.status
 	@{ grep '^+define' rtl/builds/msv_$(GATE_BUILD).f; \
 	  $(foreach file,$(filter-out $(GATE_RTL),$(SYN_FILES)),echo $(file);) \
 	  echo $(GATE_NETLIST); $(foreach model,$(GATE_COMB_MODELS),echo $(model);) \
-	  echo dv/gate/asap7_seq_2state.v; } > $(GATE_UNIT_DIR)/files.f
+	  echo dv/gate/asap7_seq_2state.v; \
+	  $(if $(filter $(SYN_FP_OPS),$(UNIT)),echo $(GATE_UNIT_DIR)/hier.vlt;) } > $(GATE_UNIT_DIR)/files.f
+	@printf '`verilator_config\nhier_block -module "$(UNIT)"\n' > $(GATE_UNIT_DIR)/hier.vlt
 	@$(MAKE) --no-print-directory tb-build BUILD=$(GATE_BUILD) TB_BUILD=$(GATE_UNIT_DIR)/tb \
 	  TB_RTL_F=$(GATE_UNIT_DIR)/files.f TB_CHECKER_FILES="$(GATE_CHECKERS)" > $(GATE_UNIT_DIR)/tb.log 2>&1 || \
 	  { echo "$(UNIT) $(GATE_BUILD) top-level FAIL: testbench build, see $(GATE_UNIT_DIR)/tb.log" | tee -a $(GATE_RESULTS); exit 1; }
@@ -112,6 +116,7 @@ gate-unit:
 	  TB_RTL_F=$(GATE_UNIT_DIR)/files.f TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
 	  | sed 's/^/$(UNIT) $(GATE_BUILD) netlist in top-level test: /' | tee -a $(GATE_RESULTS); \
 	  test $${PIPESTATUS[0]} -eq 0
+	@test "$$(cat $(GATE_UNIT_DIR)/xstart.status)" = 0
 
 # Reset check from X of the routed netlist of every block of make pnr that has one
 gate-blocks:

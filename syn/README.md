@@ -471,33 +471,146 @@ is listed with kept blocks above.
 
 ## Layout
 
-`make pnr` is not written yet. It will run the same flow past the floorplan
-(placement, clock tree, routing and the finishing step) from `config.mk` and
-`constraint.sdc`, with only `UNIT`, `BUILD` and `CORE_UTILIZATION` set on
-the command line, and sign off with the flow's own reports at both corners.
-A block is laid out whole when its synthesized netlist has fewer than about
-40,000 cells at the default build or at K_MAX 8, and otherwise unit by unit
-through its submodules. By the cell counts above the blocks are taken as
-follows.
+`make pnr` runs the stock OpenROAD flow on each block of the layout table
+through placement, clock tree synthesis, routing and the finishing step, from
+the same `config.mk` and `constraint.sdc` as synthesis. Only `UNIT`, `BUILD`
+and `CORE_UTILIZATION` change from block to block, and the memory blocks take
+their lower utilization from `PNR_UTIL_<unit>` in `pnr.mk`. Results go to
+`build/pnr/<build>/<unit>/`, and one line per block is appended to
+`build/pnr/results.txt`.
 
-| Block | Cells, default build | How `make pnr` takes it |
+| Target | What it runs |
+|---|---|
+| `make pnr` | every block of `PNR_BLOCKS` in `pnr.mk` one after another (two at a time with `-j2`), then the table |
+| `make pnr UNIT=<module> [BUILD=<build>] [CORE_UTILIZATION=<percent>]` | one block |
+| `make pnr UNIT=<module> PNR_STAGE=synth` | one block up to a stage of the flow, here its synthesis and cell count |
+| `make pnr-report` | the table from the reports already written |
+| `make gate` | the gate-level checks (section Gate-level simulation) |
+
+The finishing step of the flow sources `pnr_corners.tcl`, which writes
+`msv_pnr.rpt` beside the flow's own reports. It holds the cells without tap
+and filler cells, the cell area and utilization, the count of signal nets with
+pins but no wire, and the worst setup and hold slack of each corner, on the
+parasitics that OpenRCX extracts from the routed block. The worst paths of
+both corners go to `msv_pnr_paths.rpt`. `pnr_report.py` reads that report and
+the violation count of the last detailed routing iteration and prints one line
+per block. A block passes when every net is routed, the router leaves no
+violation and no corner has negative setup or hold slack. A missing report or
+line fails the block.
+
+The layout has no timing exception. `rst_n` keeps the port delays of every
+other input, so its recovery and removal checks are timed through the buffer
+tree that the flow builds after placement. The false path from `rst_n` in
+`sta.tcl` belongs to the synthesis timing only, where the reset net is not yet
+buffered (section Constraints and timing). Hold is repaired by the flow after
+clock tree synthesis and again after global routing at both corners.
+
+### Blocks
+
+A block is laid out whole when it has fewer than about 40,000 cells, at the
+default build or else at K_MAX 8. A larger unit is taken through its
+submodules, and the logic of the parent outside them (its selects, sequencing
+and port registers) is then covered by synthesis timing only, like the paths
+between blocks. The flattened design is not laid out, because even at K_MAX 8
+every stage holds eight lanes of its own FP operators.
+
+| Unit | Blocks of `make pnr` | Why |
 |---|---|---|
-| FP operators | 2,110 (`msv_fp_add`) to about 25,000 (`msv_fp_cmac`, from its area) | whole, default build |
-| msv_regs, msv_reflstore, msv_xbuf | 4,638 to 10,155 | whole, default build |
-| msv_dcsec_lane | 25,698 | whole, default build |
-| msv_dc_lane_ops | 43,371, the same at every build | unit by unit: the FP operators of its msv_dc_ops, because it does not shrink at K_MAX 8 |
-| msv_chbuf, msv_hh_store, msv_dcvec_lane | 74,907, 82,464 and 74,425 | whole at K_MAX 8, where rows, rotates and cross-lane selects are a quarter as wide |
-| msv_dma | 58,449 | unit by unit: msv_dma_rd, msv_dma_wr, msv_dma_wsched, msv_dma_pfq |
-| msv_cmd | 160,521 | unit by unit: msv_cmd_fetch, msv_cmd_calc, msv_cmd_admit, msv_cmd_jobs with msv_cmd_exports, msv_cmd_time |
-| msv_gram | about 1.2 million (64 lanes of 19,351) | unit by unit: msv_gram_lane whole at the default build, and the FP conversion operators |
-| msv_ubuild | 64,447 besides its 174 FP operators | unit by unit: msv_ubuild_tree, msv_ubuild_pack and the FP operators |
-| msv_dc_engine | 135,650 besides its 96 lane blocks, about 4.7 million with them | unit by unit: msv_dc_seq, msv_dc_outbank and the three lane blocks above |
-| msv_hh, msv_back | about a million and more | unit by unit at K_MAX 8: msv_hh_scalar, msv_fp_lane_tree, msv_back_sort, msv_back_sigma, msv_back_store, and the lanes through their FP operators, because one lane (msv_hh_lane 72,015 cells, msv_back_lane 57,569) is already past 40,000 |
+| FP operators | `msv_fp_add`, `msv_fp_mul`, `msv_fp_cmac`, `msv_fp_div`, `msv_fp_recip`, `msv_fp_sqrt`, `msv_fp_i2f`, `msv_fp_f2i16`, default build | whole, 649 to about 25,000 cells |
+| msv_regs | `msv_regs`, default build | whole, 8,151 cells |
+| msv_cmd | `msv_cmd_time`, `msv_cmd_fetch`, `msv_cmd_exports`, `msv_cmd_calc`, `msv_cmd_jobs`, `msv_cmd_admit`, default build | 160,521 cells whole and still 133,047 at K_MAX 8 |
+| msv_dma | `msv_dma_pfq`, `msv_dma_wsched`, `msv_dma_rd`, `msv_dma_wr`, default build | 58,449 cells whole |
+| msv_chbuf | `msv_chbuf` at K_MAX 8 | 74,907 cells at the default build, and the row selects shrink with K_MAX |
+| msv_gram | `msv_gram_lane` (default build) and `msv_fp_i2f` | 64 lanes of 19,351 cells |
+| msv_hh | `msv_reflstore` (default build), `msv_hh_store`, `msv_hh_scalar` and `msv_fp_lane_tree` at K_MAX 8, the lanes through `msv_fp_add` and `msv_fp_mul` | one lane alone has 72,015 cells |
+| msv_dcsec | `msv_dcsec_lane`, default build | 25,698 cells per lane |
+| msv_dcvec | `msv_dcvec_lane` at K_MAX 8 | 74,425 cells per lane at the default build |
+| rest of msv_dc | `msv_dc_seq` and `msv_dc_outbank`, default build, and the lane operator set through its FP operators | msv_dc_lane_ops has 43,371 cells at every build |
+| msv_back | `msv_back_sort`, `msv_back_sigma` and `msv_back_store` at K_MAX 8, the lanes through their FP operators | one lane has 57,569 cells |
+| msv_ubuild | `msv_ubuild_tree`, `msv_ubuild_pack` and the FP operators, default build | 64,447 cells besides its 174 operators |
+| msv_xbuf | `msv_xbuf` (U export, 4,096 words), default build | whole, 10,155 cells |
 
-The memory-dominated blocks are placed with `CORE_UTILIZATION=5` or so, or the
-macro placer finds no room. Taken unit by unit, the logic of a parent outside
-its submodules (its own selects, sequencing and port registers) is laid out
-only where the parent is small enough at K_MAX 8 to be taken whole, and the
-paths between units are covered by synthesis timing only. The flattened
-design is not laid out, because even at K_MAX 8 every stage holds eight lanes
-of its own FP operators.
+### Results
+
+Figures from `make pnr` (one block with `make pnr UNIT=<unit> [BUILD=k8]`) for
+commit c28d109, read by `pnr_report.py`. Slack in ps after routing, on
+extracted parasitics, area in µm² of the cells and macros, utilization of the
+core.
+
+| Block | Build | Cells | Macros | Area | Util. | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| msv_fp_i2f | default | 1,297 | 0 | 157 | 41.2 % | +1950.9 | +9.4 | +2415.4 | +18.4 | 0 | 0 | pass |
+| msv_fp_f2i16 | default | 649 | 0 | 79 | 43.2 % | +2121.3 | +3.4 | +2440.3 | +13.8 | 0 | 0 | pass |
+| msv_fp_add | default | 2,081 | 0 | 240 | 41.1 % | +1096.5 | +3.5 | +1964.0 | +12.8 | 0 | 0 | pass |
+| msv_fp_mul | default | 4,393 | 0 | 543 | 40.7 % | +1015.0 | +20.3 | +1901.9 | +20.1 | 0 | 0 | pass |
+| msv_fp_div | default | | | | | | | | | | | stopped in 5_2_route |
+| msv_fp_recip | default | | | | | | | | | | | stopped in 5_2_route |
+| msv_fp_sqrt | default | | | | | | | | | | | not run |
+| msv_fp_cmac | default | | | | | | | | | | | not run |
+| msv_reflstore | default | | | | | | | | | | | not run |
+| msv_regs | default | | | | | | | | | | | not run |
+| msv_xbuf | default | | | | | | | | | | | not run |
+| msv_dma_pfq | default | | | | | | | | | | | not run |
+| msv_dma_wsched | default | | | | | | | | | | | not run |
+| msv_dma_rd | default | | | | | | | | | | | not run |
+| msv_dma_wr | default | | | | | | | | | | | not run |
+| msv_cmd_time | default | | | | | | | | | | | not run |
+| msv_cmd_fetch | default | | | | | | | | | | | not run |
+| msv_cmd_exports | default | | | | | | | | | | | not run |
+| msv_cmd_calc | default | | | | | | | | | | | not run |
+| msv_cmd_jobs | default | | | | | | | | | | | not run |
+| msv_cmd_admit | default | | | | | | | | | | | not run |
+| msv_gram_lane | default | | | | | | | | | | | not run |
+| msv_dcsec_lane | default | | | | | | | | | | | not run |
+| msv_dc_seq | default | | | | | | | | | | | not run |
+| msv_dc_outbank | default | | | | | | | | | | | not run |
+| msv_ubuild_tree | default | | | | | | | | | | | not run |
+| msv_ubuild_pack | default | | | | | | | | | | | not run |
+| msv_fp_lane_tree | k8 | | | | | | | | | | | not run |
+| msv_back_sigma | k8 | | | | | | | | | | | not run |
+| msv_back_store | k8 | | | | | | | | | | | not run |
+| msv_back_sort | k8 | | | | | | | | | | | not run |
+| msv_hh_scalar | k8 | | | | | | | | | | | not run |
+| msv_chbuf | k8 | | | | | | | | | | | not run |
+| msv_hh_store | k8 | | | | | | | | | | | not run |
+| msv_dcvec_lane | k8 | | | | | | | | | | | not run |
+
+The blocks without figures were not laid out in the run that produced this
+table. The machine was shared with other long jobs, so a block of 10,000
+cells took about 40 minutes, most of it in detailed routing, and the queue
+stopped at the commit deadline. The table lists them rather than leaving them
+out.
+
+## Gate-level simulation
+
+No shipped build can be synthesized whole (section Whole design), so `make
+gate` works unit by unit at K_MAX 8 (`GATE_BUILD`). For each unit of
+`GATE_UNITS` it synthesizes the unit with the area script, runs the reset
+check below on that netlist, then builds the top-level testbench with the
+netlist in place of the unit's RTL and runs one test (`GATE_TEST`, `single`
+with seed 1 by default). Verilator does not run the UDP tables of the PDK's
+sequential cells, so the testbench takes the PDK's combinational models and
+two-state models of the flops and latches (`dv/gate/asap7_seq_2state.v`).
+The checkers bound to the unit itself are left out, because they read its
+internal signals. At the end `make gate` runs the reset check on the routed
+netlist (`6_final.v`) of every block of `make pnr` that has one.
+
+The reset check (`dv/gate/xstart.py`) runs in Icarus with the PDK's own cell
+models (`*RVT*.v` and `empty.v`) and our macro models from `rtl/common/`, so
+every flop and macro word starts at X. The inputs are X for the first four
+cycles of reset and zero for the next four, then `rst_n` is released. On each
+of the next 32 cycles every output bit must be known, except the data ports
+listed in `dv/gate/data_ports.txt`, each with the valid or strobe that
+qualifies it. A state bit without reset that holds its own value stays X and
+fails the check. A data register that loads from the idle inputs during reset
+does not.
+
+| Unit (K_MAX 8 netlist) | Cells | Reset check from X | Top-level test `single`, seed 1 |
+|---|---|---|---|
+| msv_regs | 8,151 | pass | pass, 9614 passed, 0 failed |
+| msv_cmd | 133,047 | pass, data ports X: cmd_dma_exp_req, cmd_dma_pf_req, cmd_dma_rec_req, cmd_gram_job | not run |
+| msv_dma | 64,915 | FAIL: unknown after reset: axi_araddr, axi_arid, axi_arlen, axi_awaddr, axi_awlen, axi_wdata, axi_wlast, axi_wstrb, dma_chbuf_wr_data, dma_chbuf_wr_part, dma_chbuf_wr_row, dma_cmd_desc_rsp, dma_cmd_exp_rsp, dma_cmd_pf_rsp, dma_cmd_rd_buserr, dma_cmd_rec_rsp, dma_cmd_wr_buserr, dma_xbuf_rd_bank, dma_xbuf_rd_beat, dma_xbuf_rd_kind | not run |
+| msv_fp_add | 2,634 | pass, data ports X: out_result | FAIL: testbench build, see build/gate/k8/msv_fp_add/tb.log |
+| msv_reflstore |  | not run | not run |
+| msv_dcsec_lane |  | not run | not run |
+| msv_chbuf |  | not run | not run |
