@@ -68,11 +68,16 @@ pnr-report:
 GATE_BUILD ?= k8
 GATE_TEST ?= single
 GATE_SEED ?= 1
-GATE_UNITS ?= msv_regs msv_reflstore msv_fp_add msv_fp_mul
+# GATE_TOP=0 stops after the reset check
+GATE_TOP ?= 1
+# Units with a reset that synthesize flattened at K_MAX 8 and replace one module of the design
+GATE_UNITS ?= msv_regs msv_cmd msv_dma msv_chbuf msv_reflstore msv_dcsec_lane msv_dcvec_lane \
+              msv_dc_lane_ops $(SYN_FP_OPS)
 GATE_DIR = build/gate/$(GATE_BUILD)
 GATE_UNIT_DIR = $(GATE_DIR)/$(UNIT)
 GATE_NETLIST = $(GATE_UNIT_DIR)/flow/results/asap7/$(UNIT)/base/1_2_yosys.v
 GATE_RESULTS = build/gate/results.txt
+GATE_DEFINES = $(shell sed -n 's/^+define+\(.*\)/-D \1/p' rtl/builds/msv_$(GATE_BUILD).f)
 STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_COMB_MODELS = $(sort $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(STDCELL_DIR)/*RVT*.v)))
 GATE_RTL = $(shell grep -l -E '^module $(UNIT)\b' $$(find rtl -name '*.sv'))
@@ -97,12 +102,13 @@ gate-unit:
 	@mkdir -p $(GATE_UNIT_DIR)
 	@test -f $(GATE_NETLIST) || $(PNR_CAP) env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk MSV_ROOT=$(CURDIR) UNIT=$(UNIT) \
-	  MSV_FILES="$(addprefix $(CURDIR)/,$(SYN_FILES))" VERILOG_DEFINES="$(SYN_DEFINES)" \
+	  MSV_FILES="$(addprefix $(CURDIR)/,$(SYN_FILES))" VERILOG_DEFINES="$(GATE_DEFINES)" \
 	  ABC_AREA=1 VERILOG_TOP_PARAMS="$(SYN_PARAMS)" NUM_CORES=$(PNR_CORES) \
 	  WORK_HOME=$(CURDIR)/$(GATE_UNIT_DIR)/flow synth > $(GATE_UNIT_DIR)/synth.log 2>&1 || \
 	  { echo "$(UNIT) $(GATE_BUILD) netlist FAIL: synthesis, see $(GATE_UNIT_DIR)/synth.log" | tee -a $(GATE_RESULTS); exit 1; }
 	@python3 dv/gate/xstart.py $(GATE_NETLIST) --top $(UNIT) --out $(GATE_UNIT_DIR)/xstart \
 	  | sed 's/^/xstart $(GATE_BUILD) /' | tee -a $(GATE_RESULTS); echo $${PIPESTATUS[0]} > $(GATE_UNIT_DIR)/xstart.status
+ifneq ($(GATE_TOP),0)
 	@{ grep '^+define' rtl/builds/msv_$(GATE_BUILD).f; \
 	  $(foreach file,$(filter-out $(GATE_RTL),$(SYN_FILES)),echo $(file);) \
 	  echo $(GATE_NETLIST); $(foreach model,$(GATE_COMB_MODELS),echo $(model);) \
@@ -116,6 +122,7 @@ gate-unit:
 	  TB_RTL_F=$(GATE_UNIT_DIR)/files.f TEST=$(GATE_TEST) SEED=$(GATE_SEED) \
 	  | sed 's/^/$(UNIT) $(GATE_BUILD) netlist in top-level test: /' | tee -a $(GATE_RESULTS); \
 	  test $${PIPESTATUS[0]} -eq 0
+endif
 	@test "$$(cat $(GATE_UNIT_DIR)/xstart.status)" = 0
 
 # Reset check from X of the routed netlist of every block of make pnr that has one

@@ -518,7 +518,7 @@ every stage holds eight lanes of its own FP operators.
 |---|---|---|
 | FP operators | `msv_fp_add`, `msv_fp_mul`, `msv_fp_cmac`, `msv_fp_div`, `msv_fp_recip`, `msv_fp_sqrt`, `msv_fp_i2f`, `msv_fp_f2i16`, default build | whole, 649 to about 25,000 cells |
 | msv_regs | `msv_regs`, default build | whole, 8,151 cells |
-| msv_cmd | `msv_cmd_time`, `msv_cmd_fetch`, `msv_cmd_exports`, `msv_cmd_calc`, `msv_cmd_jobs`, `msv_cmd_admit`, default build | 160,521 cells whole and still 133,047 at K_MAX 8 |
+| msv_cmd | `msv_cmd_time`, `msv_cmd_fetch`, `msv_cmd_exports`, `msv_cmd_calc`, `msv_cmd_jobs`, `msv_cmd_admit`, default build | 160,521 cells whole |
 | msv_dma | `msv_dma_pfq`, `msv_dma_wsched`, `msv_dma_rd`, `msv_dma_wr`, default build | 58,449 cells whole |
 | msv_chbuf | `msv_chbuf` at K_MAX 8 | 74,907 cells at the default build, and the row selects shrink with K_MAX |
 | msv_gram | `msv_gram_lane` (default build) and `msv_fp_i2f` | 64 lanes of 19,351 cells |
@@ -533,7 +533,7 @@ every stage holds eight lanes of its own FP operators.
 ### Results
 
 Figures from `make pnr` (one block with `make pnr UNIT=<unit> [BUILD=k8]`) for
-commit c28d109, read by `pnr_report.py`. Slack in ps after routing, on
+the RTL of commit 877b083, read by `pnr_report.py`. Slack in ps after routing, on
 extracted parasitics, area in µm² of the cells and macros, utilization of the
 core.
 
@@ -543,8 +543,8 @@ core.
 | msv_fp_f2i16 | default | 649 | 0 | 79 | 43.2 % | +2121.3 | +3.4 | +2440.3 | +13.8 | 0 | 0 | pass |
 | msv_fp_add | default | 2,081 | 0 | 240 | 41.1 % | +1096.5 | +3.5 | +1964.0 | +12.8 | 0 | 0 | pass |
 | msv_fp_mul | default | 4,393 | 0 | 543 | 40.7 % | +1015.0 | +20.3 | +1901.9 | +20.1 | 0 | 0 | pass |
-| msv_fp_div | default | | | | | | | | | | | stopped in 5_2_route |
-| msv_fp_recip | default | | | | | | | | | | | stopped in 5_2_route |
+| msv_fp_div | default | 9,337 | 0 | 1,253 | 40.9 % | +376.2 | +22.3 | +1834.6 | +14.4 | 0 | 0 | pass |
+| msv_fp_recip | default | 9,234 | 0 | 1,245 | 40.8 % | +424.0 | +27.0 | +1828.5 | +20.3 | 0 | 0 | pass |
 | msv_fp_sqrt | default | | | | | | | | | | | not run |
 | msv_fp_cmac | default | | | | | | | | | | | not run |
 | msv_reflstore | default | | | | | | | | | | | not run |
@@ -575,11 +575,12 @@ core.
 | msv_hh_store | k8 | | | | | | | | | | | not run |
 | msv_dcvec_lane | k8 | | | | | | | | | | | not run |
 
-The blocks without figures were not laid out in the run that produced this
-table. The machine was shared with other long jobs, so a block of 10,000
-cells took about 40 minutes, most of it in detailed routing, and the queue
-stopped at the commit deadline. The table lists them rather than leaving them
-out.
+Only the blocks with figures were laid out for this table. The others were
+queued behind them and not started, because the machine was shared with other
+long jobs and detailed routing dominated every run: msv_fp_f2i16 (649 cells)
+took about 15 minutes and msv_fp_recip (9,234 cells) about 80, so the queue
+was stopped before msv_regs. No block has needed a second
+attempt.
 
 ## Gate-level simulation
 
@@ -605,12 +606,57 @@ qualifies it. A state bit without reset that holds its own value stays X and
 fails the check. A data register that loads from the idle inputs during reset
 does not.
 
-| Unit (K_MAX 8 netlist) | Cells | Reset check from X | Top-level test `single`, seed 1 |
+Results of `make gate-unit UNIT=<unit>` (`GATE_TOP=0` for the rows without a
+top-level test) on the RTL of commit 877b083. These netlists were synthesized
+with the defines of the default build (M_MAX 128, K_MAX 32), because the rule
+took them from `BUILD` instead of `GATE_BUILD` when they were made. The FP
+operators do not depend on the build. Cells are those of the area script.
+
+| Unit | Cells | Reset check from X | K_MAX 8 top-level test `single`, seed 1 |
 |---|---|---|---|
 | msv_regs | 8,151 | pass | pass, 9614 passed, 0 failed |
-| msv_cmd | 133,047 | pass, data ports X: cmd_dma_exp_req, cmd_dma_pf_req, cmd_dma_rec_req, cmd_gram_job | not run |
-| msv_dma | 64,915 | FAIL: unknown after reset: axi_araddr, axi_arid, axi_arlen, axi_awaddr, axi_awlen, axi_wdata, axi_wlast, axi_wstrb, dma_chbuf_wr_data, dma_chbuf_wr_part, dma_chbuf_wr_row, dma_cmd_desc_rsp, dma_cmd_exp_rsp, dma_cmd_pf_rsp, dma_cmd_rd_buserr, dma_cmd_rec_rsp, dma_cmd_wr_buserr, dma_xbuf_rd_bank, dma_xbuf_rd_beat, dma_xbuf_rd_kind | not run |
-| msv_fp_add | 2,634 | pass, data ports X: out_result | FAIL: testbench build, see build/gate/k8/msv_fp_add/tb.log |
-| msv_reflstore |  | not run | not run |
-| msv_dcsec_lane |  | not run | not run |
-| msv_chbuf |  | not run | not run |
+| msv_cmd | 133,047 | pass, data ports X: cmd_dma_exp_req, cmd_dma_pf_req, cmd_dma_rec_req, cmd_gram_job | not valid, see below |
+| msv_dma | 64,915 | FAIL, X after reset: axi_araddr, axi_arid, axi_arlen, axi_awaddr, axi_awlen, axi_wdata, axi_wlast, axi_wstrb (data ports X: dma_chbuf_wr_data, dma_chbuf_wr_part, dma_chbuf_wr_row, dma_cmd_desc_rsp, dma_cmd_exp_rsp, dma_cmd_pf_rsp, dma_cmd_rd_buserr, dma_cmd_rec_rsp, dma_cmd_wr_buserr, dma_xbuf_rd_bank, dma_xbuf_rd_beat, dma_xbuf_rd_kind) | not run |
+| msv_chbuf | 74,907 | pass, data ports X: chbuf_gram_rd_data, chbuf_ub_rd_data | not run |
+| msv_reflstore | 4,638 | pass, data ports X: refl_back_rd_data | not run |
+| msv_dcsec_lane | 25,457 | pass, data ports X: lane_org, lane_tau, lane_weight | not run |
+| msv_dcvec_lane |  | not run | not run |
+| msv_dc_lane_ops |  | not run | not run |
+| msv_fp_add | 2,634 | pass, data ports X: out_result | pass, 9614 passed, 0 failed |
+| msv_fp_mul | 8,080 | pass, data ports X: out_result | not run |
+| msv_fp_cmac | 30,686 | pass, data ports X: out_result | not run |
+| msv_fp_div | 10,504 | pass, data ports X: out_result | not run |
+| msv_fp_recip | 10,266 | pass, data ports X: out_result | not run |
+| msv_fp_sqrt | 8,075 | pass, data ports X: out_result | not run |
+| msv_fp_i2f | 1,020 | pass, data ports X: out_result | not run |
+| msv_fp_f2i16 | 704 | pass, data ports X: out_result | not run |
+
+| Routed block | Build | Reset check from X |
+|---|---|---|
+| msv_fp_i2f | default | pass, data ports X: out_result |
+| msv_fp_f2i16 | default | pass, data ports X: out_result |
+| msv_fp_add | default | pass, data ports X: out_result |
+| msv_fp_mul | default | pass, data ports X: out_result |
+| msv_fp_div | default | pass, data ports X: out_result |
+| msv_fp_recip | default | pass, data ports X: out_result |
+
+msv_dma fails the check: eight of its AXI outputs, which are ports of
+msv_top, are X until their first burst. `axi_arid`, `axi_araddr` and
+`axi_arlen` come from flops of msv_dma_rd without reset, loaded only with an
+address, and `axi_awaddr`, `axi_awlen`, `axi_wdata`, `axi_wstrb` and `axi_wlast`
+from the heads of the AW and W FIFOs of msv_dma_wr, whose storage has no
+reset. Every valid and ready of the unit is known. AXI ignores a payload while
+its valid is low, but every top-level port must be known after reset, so this
+is listed as an RTL fault until those payloads are reset or masked.
+
+The msv_regs and msv_fp_add netlists passed the K_MAX 8 test although they
+were synthesized at the default build. The msv_cmd run put a K_MAX 32 netlist
+into the K_MAX 8 testbench, so its failure (channel reads at no valid address
+from cycle 41, then a job with K = 0 at the Gram checker) says nothing about
+the netlist and is not counted. It must be run again with a K_MAX 8 netlist.
+The top-level tests of the other units were not run in this session. A
+testbench build with one unit's netlist took 15 to 20 minutes on the shared
+machine, and about 50 minutes with the 133,047 cells of msv_cmd. The
+first build with the adder netlist inlined in every one of its instances ran
+out of memory, which is why the operators are now verilated as blocks of
+their own.
