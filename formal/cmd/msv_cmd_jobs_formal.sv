@@ -1,12 +1,13 @@
-// Formal harness of the job table: record order, no loss or duplication, deadline, release
+// Formal harness of the job table: record order, no loss or duplication, deadline flags
 module msv_cmd_jobs_formal
   import msv_pkg::*;
   import msv_sched_pkg::*;
   import msv_ctrl_pkg::*;
 #(
     // Each proof task checks one group, because the solver takes far longer on all at once
-    parameter bit CHECK_ORDER = 1'b1,
-    parameter bit CHECK_JOBS  = 1'b1
+    parameter bit CHECK_ORDER    = 1'b1,
+    parameter bit CHECK_DEADLINE = 1'b1,
+    parameter bit CHECK_RELEASE  = 1'b1
 ) (
     input logic                              clk,
     input msv_regs_cfg_t                     regs_cmd_cfg,
@@ -31,16 +32,18 @@ module msv_cmd_jobs_formal
     input msv_job_t                          back_ub_job,
     input logic                              ub_cmd_done,
     input msv_job_t                          ub_cmd_job,
-    input logic           [             4:0] pick_any
+    input logic           [            31:0] tag_a_any,
+    input logic           [            31:0] tag_b_any
 );
 
-  localparam int unsigned ORDER_W = 5;
-  localparam int unsigned COUNT_W = 5;
-  localparam int unsigned TIME_BITS = 12;
+  localparam int unsigned PTR_W = SLOT_W + 1;
+  localparam int unsigned COUNT_W = 4;
+  // State encodings of msv_cmd_jobs, whose enum cannot be named across the hierarchy
+  localparam logic [1:0] REC_IDLE = 2'd0;
+  localparam logic [1:0] REC_WAIT = 2'd2;
 
   logic rst_n;
   logic init_q = 1'b1;
-  logic [ORDER_W-1:0] pick;
   logic jobs_fetch_rec_done;
   logic [RING_W-1:0] jobs_fetch_rec_ring;
   msv_pf_req_t cmd_dma_pf_req;
@@ -63,10 +66,6 @@ module msv_cmd_jobs_formal
 
   always_ff @(posedge clk) init_q <= 1'b0;
   assign rst_n = !init_q;
-
-  // Decision whose record is followed. The solver chooses the number in reset, so every decision
-  // is checked, with one tag register in place of a queue of them.
-  always_ff @(posedge clk) if (!rst_n) pick <= pick_any;
 
   msv_cmd_jobs u_jobs (
       .clk                    (clk),
@@ -124,11 +123,15 @@ module msv_cmd_jobs_formal
   logic exp_accept;
   logic rec_accept;
   logic rec_done;
+  msv_record_t rec;
+  msv_record_t rec_held;
 
   assign pf_accept = cmd_dma_pf_req_valid && dma_cmd_pf_req_ready;
   assign exp_accept = cmd_dma_exp_req_valid && dma_cmd_exp_req_ready;
   assign rec_accept = cmd_dma_rec_req_valid && dma_cmd_rec_req_ready;
-  assign rec_done = rec_out_q && dma_cmd_rec_rsp_valid;
+  assign rec_done = jobs_fetch_rec_done;
+  assign rec = cmd_dma_rec_req.record;
+  assign rec_held = u_jobs.rec_req_q.record;
 
   always_ff @(posedge clk) begin
     now_q <= time_now;
@@ -160,54 +163,87 @@ module msv_cmd_jobs_formal
     end
   end
 
-  // Decisions, at most one per free job slot as the fetch credits guarantee. The counters
-  // cannot wrap within a proof of fewer than 32 cycles.
-  logic [ORDER_W-1:0] order_wr_q;
-  logic [ORDER_W-1:0] order_rd_q;
-  logic [31:0] pick_tag_q;
-  logic [RING_W-1:0] pick_ring_q;
+  // Jobs without a record. msv_cmd_fetch holds a job slot for each of them and makes a
+  // decision only into a free slot, so at most eight are ever counted.
   logic [COUNT_W-1:0] live_q;
-  logic [COUNT_W-1:0] live_count;
-  msv_record_t rec;
 
-  assign rec = cmd_dma_rec_req.record;
+  always_ff @(posedge clk) begin
+    if (!rst_n) live_q <= '0;
+    else live_q <= live_q + COUNT_W'(admit_jobs_valid) - COUNT_W'(rec_done);
+  end
+
+  // Two followed decisions, told apart by their tags. The solver picks both tags in reset and
+  // each is decided at most once, so every pair of decisions is checked. The job table never
+  // looks at a tag, so two distinct tags cover equal tags as well.
+  logic [31:0] tag_a;
+  logic [31:0] tag_b;
+  logic dec_a;
+  logic dec_b;
+  logic seen_a_q;
+  logic seen_b_q;
+  logic sent_a_q;
+  logic sent_b_q;
+  logic a_first_q;
+  logic [SLOT_W-1:0] slot_a_q;
+  logic [SLOT_W-1:0] slot_b_q;
+  logic [RING_W-1:0] ring_a_q;
+  logic [CYCLE_W-1:0] release_a_q;
+  logic [CYCLE_W-1:0] deadline_a_q;
+  logic [SLOT_W-1:0] alloc_slot;
+  logic [SLOT_W-1:0] ret_slot;
+  logic [PTR_W-1:0] used;
+
+  assign alloc_slot = u_jobs.alloc_slot;
+  assign ret_slot = u_jobs.ret_slot;
+  assign used = u_jobs.alloc_ptr_q - u_jobs.ret_ptr_q;
+  assign dec_a = admit_jobs_valid && (admit_jobs_decision.desc.tag == tag_a);
+  assign dec_b = admit_jobs_valid && (admit_jobs_decision.desc.tag == tag_b);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      order_wr_q <= '0;
-      order_rd_q <= '0;
-      live_q <= '0;
+      tag_a <= tag_a_any;
+      tag_b <= tag_b_any;
+      seen_a_q <= 1'b0;
+      seen_b_q <= 1'b0;
+      sent_a_q <= 1'b0;
+      sent_b_q <= 1'b0;
+      a_first_q <= 1'b0;
     end else begin
-      if (admit_jobs_valid) order_wr_q <= order_wr_q + 1'b1;
-      if (admit_jobs_valid && (order_wr_q == pick)) begin
-        pick_tag_q  <= admit_jobs_decision.desc.tag;
-        pick_ring_q <= admit_jobs_decision.ring;
+      if (dec_a) begin
+        seen_a_q <= 1'b1;
+        slot_a_q <= alloc_slot;
+        ring_a_q <= admit_jobs_decision.ring;
+        release_a_q <= admit_jobs_decision.release_time;
+        deadline_a_q <= ((admit_jobs_decision.desc.deadline == '0)
+            || !admit_jobs_decision.release_known) ? '0 :
+            admit_jobs_decision.release_time + CYCLE_W'(admit_jobs_decision.desc.deadline);
+        a_first_q <= !seen_b_q;
       end
-      if (rec_accept) order_rd_q <= order_rd_q + 1'b1;
-      live_q <= live_q + COUNT_W'(admit_jobs_valid) - COUNT_W'(rec_done);
+      if (dec_b) begin
+        seen_b_q <= 1'b1;
+        slot_b_q <= alloc_slot;
+      end
+      if (rec_accept && (rec.tag == tag_a)) sent_a_q <= 1'b1;
+      if (rec_accept && (rec.tag == tag_b)) sent_b_q <= 1'b1;
     end
   end
 
-  always_comb begin
-    live_count = '0;
-    for (int s = 0; s < JOB_SLOTS; s++) live_count = live_count + COUNT_W'(u_jobs.valid_q[s]);
-  end
+  // Place of a slot in the queue, 0 for the oldest job
+  function automatic logic [SLOT_W-1:0] place(input logic [SLOT_W-1:0] slot,
+                                              input logic [SLOT_W-1:0] oldest);
+    return slot - oldest;
+  endfunction
 
   always_comb begin
     if (!rst_n) begin
       assume (!admit_jobs_valid && !dma_cmd_pf_rsp_valid && !dma_cmd_exp_rsp_valid
           && !dma_cmd_rec_rsp_valid && !gram_hh_start && !back_ub_start && !ub_cmd_done);
+      assume (tag_a_any != tag_b_any);
     end else begin
       assume (time_now == now_q + 1'b1);
     end
-    // Time values stay below 2^TIME_BITS, which keeps the solver on short adders
-    assume (timebase[CYCLE_W-1:TIME_BITS] == '0);
-    assume (time_now[CYCLE_W-1:TIME_BITS] == '0);
-    assume (admit_jobs_decision.release_time[CYCLE_W-1:TIME_BITS] == '0);
-    assume (admit_jobs_decision.prefetch_time[CYCLE_W-1:TIME_BITS] == '0);
-    assume (admit_jobs_decision.gram_end[CYCLE_W-1:TIME_BITS] == '0);
-    assume (admit_jobs_decision.sv_end[CYCLE_W-1:TIME_BITS] == '0);
-    assume (admit_jobs_decision.u_end[CYCLE_W-1:TIME_BITS] == '0);
+    if (dec_a) assume (!seen_a_q);
+    if (dec_b) assume (!seen_b_q);
     if (admit_jobs_valid) assume (live_q < COUNT_W'(JOB_SLOTS));
     if (dma_cmd_pf_rsp_valid) assume (pf_out_q[dma_cmd_pf_rsp.slot]);
     if (dma_cmd_exp_rsp_valid) begin
@@ -220,37 +256,134 @@ module msv_cmd_jobs_formal
     if (ub_cmd_done) assume (u_jobs.valid_q[ub_cmd_job.slot] && u_jobs.started_q[ub_cmd_job.slot]);
   end
 
+  // Queue shape, shared by every group as the base of the induction
+  always_comb begin
+    if (rst_n) begin
+      assert (tag_a != tag_b);
+      assert (live_q == COUNT_W'(used));
+      assert (used <= PTR_W'(JOB_SLOTS));
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        assert (u_jobs.valid_q[s] == (PTR_W'(place(SLOT_W'(s), ret_slot)) < used));
+      end
+      assert (rec_out_q == (u_jobs.rec_state_q == REC_WAIT));
+      if (u_jobs.rec_state_q != REC_IDLE) begin
+        assert (u_jobs.valid_q[ret_slot]);
+        assert (rec_held.tag == u_jobs.entry_q[ret_slot].desc.tag);
+        assert (rec_held.ring == u_jobs.entry_q[ret_slot].ring);
+        assert (u_jobs.rec_req_q.ring == u_jobs.entry_q[ret_slot].ring);
+      end
+      if (rec_out_q) assert (rec_ring_q == u_jobs.rec_req_q.ring);
+    end
+  end
+
   always_comb begin
     if (rst_n && CHECK_ORDER) begin
-      // Records leave in decision order over all rings, each decision exactly once
-      if (rec_accept) assert (order_rd_q != order_wr_q);
-      if (rec_accept && (order_rd_q == pick)) begin
-        assert ((rec.tag == pick_tag_q) && (cmd_dma_rec_req.ring == pick_ring_q));
+      // A record with a followed tag only for its decision, once, on its ring
+      if (rec_accept && (rec.tag == tag_a)) assert (seen_a_q && !sent_a_q && (rec.ring == ring_a_q));
+      if (rec_accept && (rec.tag == tag_b)) assert (seen_b_q && !sent_b_q);
+      // Records leave in decision order
+      if (rec_accept && (rec.tag == tag_b) && a_first_q) assert (sent_a_q);
+      if (rec_accept && (rec.tag == tag_a) && seen_b_q && !a_first_q) assert (sent_b_q);
+      // Its own release and deadline
+      if (rec_accept && (rec.tag == tag_a)) begin
+        assert ((rec.release_time == release_a_q) && (rec.deadline_time == deadline_a_q));
       end
+      if (seen_a_q && !sent_a_q) begin
+        assert ((u_jobs.entry_q[slot_a_q].release_time == release_a_q)
+            && (u_jobs.entry_q[slot_a_q].deadline_time == deadline_a_q));
+      end
+      if (u_jobs.rec_state_q != REC_IDLE) begin
+        assert ((rec_held.release_time == u_jobs.entry_q[ret_slot].release_time)
+            && (rec_held.deadline_time == u_jobs.entry_q[ret_slot].deadline_time));
+      end
+      // A decided job stays in its slot until its record is sent, and only there
+      if (seen_a_q && !sent_a_q) begin
+        assert (u_jobs.valid_q[slot_a_q] && (u_jobs.entry_q[slot_a_q].desc.tag == tag_a)
+            && (u_jobs.entry_q[slot_a_q].ring == ring_a_q));
+      end
+      if (seen_b_q && !sent_b_q) begin
+        assert (u_jobs.valid_q[slot_b_q] && (u_jobs.entry_q[slot_b_q].desc.tag == tag_b));
+      end
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (u_jobs.valid_q[s] && (u_jobs.entry_q[s].desc.tag == tag_a)) begin
+          assert (seen_a_q && (slot_a_q == SLOT_W'(s)));
+          if (sent_a_q) assert ((u_jobs.rec_state_q == REC_WAIT) && (ret_slot == SLOT_W'(s)));
+        end
+        if (u_jobs.valid_q[s] && (u_jobs.entry_q[s].desc.tag == tag_b)) begin
+          assert (seen_b_q && (slot_b_q == SLOT_W'(s)));
+          if (sent_b_q) assert ((u_jobs.rec_state_q == REC_WAIT) && (ret_slot == SLOT_W'(s)));
+        end
+      end
+      if (seen_a_q && seen_b_q && !sent_a_q && !sent_b_q) begin
+        assert (a_first_q == (place(slot_a_q, ret_slot) < place(slot_b_q, ret_slot)));
+      end
+      if (u_jobs.rec_state_q == REC_WAIT) begin
+        assert ((rec_held.tag != tag_a) || sent_a_q);
+        assert ((rec_held.tag != tag_b) || sent_b_q);
+      end
+      if (a_first_q || sent_a_q) assert (seen_a_q);
+      if (sent_b_q) assert (seen_b_q);
+      if (seen_a_q && !seen_b_q) assert (a_first_q);
+      if (a_first_q && sent_b_q) assert (sent_a_q);
+      if (seen_b_q && !a_first_q && sent_a_q) assert (sent_b_q);
     end
-    if (rst_n && CHECK_JOBS) begin
-      // A decided job is held until its record is written, none is lost
-      assert (live_q == live_count);
-      // Deadline flag exactly when the results were late
+  end
+
+  always_comb begin
+    if (rst_n && CHECK_DEADLINE) begin
+      // Deadline flag exactly when the results were late, counted in the cycle its record ends
       if (rec_accept) begin
         assert (rec.flags[FLAG_DEADLINE_MISS] == ((rec.outcome == OUTCOME_OK)
             && (rec.deadline_time != '0) && (rec.wb_time > rec.deadline_time)));
       end
-      // Stage 1 starts only in the release cycle, once per job
+      assert (jobs_cnt_deadline_inc == (rec_done && rec_held.flags[FLAG_DEADLINE_MISS]));
+      for (int s = 0; s < JOB_SLOTS; s++) assert (!u_jobs.flags_q[s][FLAG_DEADLINE_MISS]);
+      if (u_jobs.rec_state_q != REC_IDLE) begin
+        assert (rec_held.flags[FLAG_DEADLINE_MISS] == ((rec_held.outcome == OUTCOME_OK)
+            && (rec_held.deadline_time != '0) && (rec_held.wb_time > rec_held.deadline_time)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && CHECK_RELEASE) begin
+      // Stage 1 starts only in the release cycle, once per job, and its start stamp is the release
       if (cmd_gram_start) begin
-        assert ((timebase == u_jobs.rel_release) && !u_jobs.started_q[cmd_gram_job.slot]
-            && u_jobs.valid_q[cmd_gram_job.slot]);
+        assert ((timebase == u_jobs.entry_q[u_jobs.rel_slot].release_time)
+            && !u_jobs.started_q[cmd_gram_job.slot] && u_jobs.valid_q[cmd_gram_job.slot]);
       end
       if (rec_accept && (rec.outcome == OUTCOME_OK)) assert (rec.start_time == rec.release_time);
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (u_jobs.valid_q[s] && u_jobs.started_q[s]) begin
+          assert (u_jobs.start_time_q[s] == u_jobs.entry_q[s].release_time);
+        end
+      end
+      if (u_jobs.rec_state_q != REC_IDLE && (rec_held.outcome == OUTCOME_OK)) begin
+        assert (rec_held.start_time == rec_held.release_time);
+      end
+      if (u_jobs.rel_pending) assert (u_jobs.rel_release == u_jobs.entry_q[u_jobs.rel_slot].release_time);
+      assert (PTR_W'(u_jobs.rel_ptr_q - u_jobs.ret_ptr_q) <= used);
+      if (u_jobs.rec_state_q != REC_IDLE) assert (u_jobs.rel_ptr_q != u_jobs.ret_ptr_q);
+      for (int s = 0; s < JOB_SLOTS; s++) begin
+        if (u_jobs.valid_q[s]) begin
+          assert (u_jobs.entry_q[s].admitted || (u_jobs.outcome_q[s] != OUTCOME_OK));
+          if (PTR_W'(place(SLOT_W'(s), ret_slot)) < PTR_W'(u_jobs.rel_ptr_q - u_jobs.ret_ptr_q)) begin
+            assert (u_jobs.started_q[s] || (u_jobs.outcome_q[s] != OUTCOME_OK));
+          end else begin
+            assert (!u_jobs.started_q[s]);
+          end
+        end
+      end
     end
   end
 
   always_comb begin
     if (rst_n) begin
       cover (rec_accept && (rec.outcome == OUTCOME_OK));
-      cover (rec_accept && (live_q == COUNT_W'(2)));
+      cover (rec_accept && (rec.tag == tag_b) && a_first_q);
       cover (cmd_gram_start);
-      cover (admit_jobs_valid && (order_wr_q == ORDER_W'(JOB_SLOTS)));
+      cover (admit_jobs_valid && u_jobs.alloc_ptr_q == PTR_W'(JOB_SLOTS + 1));
+      cover (rec_accept && (u_jobs.ret_ptr_q == PTR_W'(JOB_SLOTS)));
     end
   end
 
