@@ -38,4 +38,4 @@ cmd-header:
 	python3 dv/cmd/check_header.py rtl/ctrl/msv_regs.sv sw/msv_regs.h doc/interface.rst
 
 cmd-formal:
-	CMD_BUILD=$(CMD_BUILD) python3 formal/cmd/run_formal.py
+	python3 formal/run_formal.py --folder cmd --build $(CMD_BUILD)/formal

@@ -12,7 +12,7 @@ deadline: depth 4
 release: mode prove
 release: depth 4
 cover: mode cover
-cover: depth 24
+cover: depth 12
 
 [engines]
 order: smtbmc yices

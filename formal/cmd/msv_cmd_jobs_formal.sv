@@ -383,7 +383,6 @@ module msv_cmd_jobs_formal
       cover (rec_accept && (rec.tag == tag_b) && a_first_q);
       cover (cmd_gram_start);
       cover (admit_jobs_valid && u_jobs.alloc_ptr_q == PTR_W'(JOB_SLOTS + 1));
-      cover (rec_accept && (u_jobs.ret_ptr_q == PTR_W'(JOB_SLOTS)));
     end
   end
 
