@@ -14,6 +14,7 @@ ROOT = HERE.parent
 
 # (folder, harness, task), longest first so the workers finish together
 JOBS = [
+    ("stages", "gram", "latency"),
     ("cmd", "fetch", "bmc"),
     ("cmd", "admit", "sched"),
     ("cmd", "admit", "admit"),
@@ -25,6 +26,13 @@ JOBS = [
     ("cmd", "calc", "sched"),
     ("cmd", "calc", "cover"),
     ("cmd", "fetch", "cover"),
+    ("stages", "gram", "cover"),
+]
+
+# Proofs that stay undecided within the time of CI, run by make formal-open and listed as known
+# issues. They keep their harness, so that a faster engine or a stronger invariant can close them.
+OPEN = [
+    ("stages", "back", "latency"),
 ]
 
 WORKERS = int(os.environ.get("FORMAL_JOBS", "3"))
@@ -94,8 +102,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--folder", action="append", help="run only the harnesses of this folder")
     parser.add_argument("--build", default="build/formal", help="work folder, from the top")
+    parser.add_argument("--open", action="store_true", help="run the open proofs instead")
     args = parser.parse_args()
-    jobs = [job for job in JOBS if not args.folder or job[0] in args.folder]
+    jobs = [job for job in (OPEN if args.open else JOBS) if not args.folder or job[0] in args.folder]
     build = ROOT / args.build
     build.mkdir(parents=True, exist_ok=True)
     failed = 0
@@ -108,9 +117,14 @@ def main():
             mode = task_option(sby, task, "options", "mode") or "?"
             depth = task_option(sby, task, "options", "depth") or "?"
             engine = task_option(sby, task, "engines", None) or "?"
-            kind = {"prove": "k", "bmc": "depth", "cover": "depth"}.get(mode, "?")
-            print(f"formal: {folder}/{harness:6} {task:8} {mode:5} {kind:5} {depth:>2}  "
-                  f"{engine:15} {status:8} {seconds:5.0f} s", flush=True)
+            if mode == "prove" and engine.startswith("abc pdr"):
+                bound = "unbounded"
+            elif mode == "prove":
+                bound = f"unbounded, k {depth}"
+            else:
+                bound = f"depth {depth}"
+            print(f"formal: {folder}/{harness:6} {task:8} {mode:5} {bound:15} {engine:15} "
+                  f"{status:8} {seconds:5.0f} s", flush=True)
             if status != "PASS":
                 failed += 1
     print(f"formal: {time.monotonic() - wall:.0f} s wall clock on {WORKERS} workers")

@@ -4,7 +4,7 @@ cover
 
 [options]
 sched: mode prove
-sched: depth 3
+sched: depth 8
 cover: mode cover
 cover: depth 8
 
