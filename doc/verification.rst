@@ -502,204 +502,339 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
    * - ``make tb-lint``
      - Verible lint of the testbench sources
 
-Formal proofs of msv_cmd
-------------------------
+Formal proofs
+-------------
 
-``make cmd-formal`` runs SymbiYosys on three harnesses in ``formal/cmd``.
-Each one wraps a part of msv_cmd (the job table, descriptor fetch, and
-selection with admission) at K_MAX = 4 and M_MAX = 8. Its inputs are
-free, and assumptions restrict them to what the neighbouring units can
-drive: responses only to accepted requests, a head that holds its
-descriptor until it is taken, a time that counts up by one and changes its
-offset only on a jump. A bounded proof shows that no assertion fails in any
-input sequence of the given number of cycles from reset. A cover task
-shows that the events the assertions talk about are reached, so that a
-proof cannot pass because its guard is never true.
+``make formal`` runs SymbiYosys on five harnesses, each of which wraps one
+unit with free inputs, and ``make formal-open`` on a sixth whose proof is
+still open. Assumptions restrict the inputs to what the
+neighbouring units can drive: responses only to accepted requests, a head
+that holds its descriptor until it is taken, a time that counts up by one,
+job parameters that passed the admission check, and a stage start only on
+a free stage. The control harnesses in ``formal/cmd`` run at K_MAX = 4 and
+M_MAX = 8. The stage harnesses in ``formal/stages`` run at K_MAX = 4 for
+msv_gram and at K_MAX = 8 for msv_back, because the schedule table has
+entries for 8, 16 and 32 lanes only (see Reductions below).
 
-Time values are kept below 2^12 by assumption, because every property
-compares times only with each other, and the wrapping of the 64-bit
-counter is not what these proofs are about. The counters of the harnesses
-are five bits wide and cannot wrap within 31 cycles.
+A proof is either unbounded or bounded. An unbounded proof holds in every
+reachable state. We get it by k-induction (``smtbmc yices`` in prove mode,
+where k is the induction depth) with helper invariants written as further
+assertions, or by ``abc pdr``, which finds its own invariant. A bounded
+proof (``abc bmc3``) holds for every input sequence of the stated number of
+cycles from reset and says nothing beyond it. A cover task shows that the
+events the assertions talk about are reached, so that a proof cannot pass
+because its guard is never true.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Properties
-     - Depth
+     - Property
+     - Kind
    * - ``jobs order``
-     - Records leave in decision order over all rings, and each decision
-       has exactly one record
-     - 20
-   * - ``jobs jobs``
-     - A decided job stays in the table until its record is written, the
-       deadline flag is set exactly when the last write response came after
-       the deadline, stage 1 starts only in the release cycle and once per
-       job, and the record of a job that ran has its start time equal to its
-       release
-     - 20
+     - Every record leaves only for a decided job, once, with that job's
+       tag, ring, release and deadline, and records leave in decision
+       order. A decided job stays in its slot until its record is sent.
+     - unbounded, 4-induction
+   * - ``jobs deadline``
+     - A record carries DEADLINE_MISS exactly when the job ran, has a
+       deadline and its wb_time is later than its deadline_time, and the
+       miss counter steps exactly in the cycle a flagged record ends
+     - unbounded, 4-induction
+   * - ``jobs release``
+     - Stage 1 starts only in the cycle the timebase equals the job's
+       release, once per job and only for a job in the table, and the start
+       stamp of every job that ran equals its release
+     - unbounded, 4-induction
+   * - ``calc sched``
+     - For every M, K, T and iters of the build, the schedule leaves the
+       calculator five cycles after its descriptor with stage 1 at the
+       release and every further stage and the stage 5 finish one
+       schedule-table latency after the previous one
+     - unbounded, 8-induction
+   * - ``gram latency``
+     - With the datapath out of the cone of the assertion, msv_gram hands
+       its job on exactly ``lat_gram(M, K)`` cycles after its start, never
+       earlier and never later, for every M and K of the build
+     - unbounded, ``abc pdr``
    * - ``fetch bmc``
      - A head register holds exactly the last descriptor taken for its ring
        until its decision, the job slots taken cover every head and every
        job until its record and never exceed eight, and the completion ring
        places cover every record owed
-     - 16
+     - bounded, depth 16
    * - ``admit admit``
      - Only a head that is there is taken, an admitted job has its
-       parameters in range, no stage or D&C engine is given a job before the
-       previous one there has finished, and the release lies at least
+       parameters in range, no stage or D&C engine is given a job before
+       the previous one there has finished, and the release lies at least
        PREFETCH_ALLOW + 32 cycles after the cycle of the candidate's check
-     - 20
+     - bounded, depth 20
    * - ``admit sched``
-     - Stage 1 of an admitted job starts at its release and every further
-       stage after the schedule-table latency of the one before
-     - 10
+     - The admitted schedule starts stage 1 at the release on the internal
+       counter and every further stage one table latency after the
+       previous one
+     - bounded, depth 10
 
-The depths follow the cycles that the events need. In the jobs harness a
-job with all three exports takes about 13 cycles from its decision to its
-record, so depth 20 sees two jobs retire, and a ninth decision that reuses
-a freed slot can be made from cycle 9 on. The record of a reused slot
-needs about 29 cycles, because every record takes three, and no proof
-reaches it. In the admit harness the first job is admitted in cycle 9
+Queue order and no loss or duplication
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The job table proofs follow two decisions, A and B, told apart by their
+tags. The solver picks both tags in the reset cycle, and each of them is
+decided at most once, so every pair of decisions is covered. The job table
+never looks at a tag, so two distinct tags also stand for equal ones.
+The harness records where A and B went (slot, ring, release, deadline)
+and whether A was decided first, and asserts that a record with tag A is
+sent only after A was decided, only once, on A's ring, and that B's record
+does not leave before A's when A came first.
+
+These assertions are not inductive alone. The induction step starts from
+any state in which the assertions held for k cycles, including states that
+reset can never reach, so we add invariants of the queue shape: the slots
+held are exactly those between the retire and allocate pointers, the
+harness count of jobs without a record equals the pointer difference, a
+record in flight is that of the oldest slot, a slot with tag A is A's own
+slot and, once A's record is sent, the one whose response is awaited, and
+two live decisions sit in the queue in their decision order. The release
+task adds that the release pointer lies between the other two, that every
+job behind it has started or failed and none ahead of it has started, and
+that the registered release equals the table entry it stands for. With
+these, 4-induction closes each task in seconds.
+
+The records of one ring leave in the order of its descriptors because
+msv_cmd_fetch takes each ring's descriptors in order into its head
+register (``fetch bmc``), the admission takes only heads, and the job table
+keeps decision order (``jobs order``). Only the last step is unbounded.
+
+Latency
+~~~~~~~
+
+A job's finish stamp is the timebase in the cycle msv_ubuild reports it
+done, and its start stamp equals its release (``jobs release``). The
+finish therefore equals the release plus the table latency when every
+stage hands on exactly at its table latency and the next stage starts in
+that cycle. The schedule calculator proof shows that the admitted schedule
+has exactly these spacings, for every M, K, T and iters of the build. We
+check each register stage of the calculator against the harness, so the
+induction is local to one stage. The table latencies are computed in the
+harness from the calculator's own descriptor register, which is asserted
+equal to the harness copy of the descriptor. Two copies of the latency
+multipliers on two registers cost the solver minutes a cycle, while the
+same cells on one register merge.
+
+Of the stage sequencers, only msv_gram is proven (``gram latency``). Its
+harness counts the cycles from the start pulse and asserts that the
+hand-off comes exactly at ``lat_gram``. The lanes and converters stay in
+the model, but the hand-off does not depend on them, so ``abc pdr`` sees
+only the issue counters, the row control pipeline and the drain counter.
+
+Bounded tasks and their depth
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fetch bmc`` runs to depth 16. One descriptor read is outstanding at a
+time and a head fills three cycles after its grant, so about seven
+descriptors are taken, every ring's head can be taken and refilled, and
+records return their slots. Seven descriptors are fewer than the eight
+job slots, so the depth does not reach a descriptor that waits for a slot
+to be returned.
+
+``admit admit`` runs to depth 20. The first job is admitted in cycle 9
 (selection, five calculator stages, the check of higher heads, commit) and
-the second one in cycle 18 at the earliest, as the cover task finds, so
-the reservation proof runs to 20 and checks a job against the reservations
-of the one before. The schedule proof stops at 10, so it checks only an
-admission in cycle 9, the earliest one, whose candidate was selected at
-once and had no higher head to check.
+the second in cycle 18 at the earliest, as the cover task finds, so the
+reservations of a second admission are checked against those of the first
+one. A third admission is not reached.
 
-The tasks split the assertions of a harness into groups, selected with the
-harness parameters ``CHECK_ORDER``, ``CHECK_JOBS``, ``CHECK_RESV`` and
-``CHECK_SCHED``. Every assertion is in exactly one task, and none was
-changed to make a task pass, except the prefetch room described below. The
-split pays because the solver time of ``abc bmc3`` on all assertions
-together grows much faster with depth than that of each group alone. With
-the load of about 24 on the eight cores, the jobs harness with all its
-assertions took 204 s to reach depth 16, and the proof of 1,500 s had
-reached depth 17. Checked one at a time with ABC on the same model, its
-six assertions took 2, 191, 8, 31, 1 and 51 s to depth 20. The record
-order is checked on one decision whose number the solver picks in the
-reset cycle, instead of on a queue of every decision's tag. The solver
-tries every number, so the property is the same, with one 32-bit register
-in place of sixteen.
+``admit sched`` runs to depth 10 and checks only an admission in cycle 9,
+the earliest one, whose candidate was selected at once and had no higher
+head to check. Its latency assertion compares two copies of the latency
+multipliers, which took 94 s to depth 10 in the run below and grows
+steeply with each further cycle, so the task cannot reach a second
+admission (cycle 18) within the time of CI. The latency part of it is covered without a bound
+by ``calc sched``, which leaves only the conversion of the release to the
+internal counter and the wiring from the calculator to the decision
+bounded.
 
-The admit proof of depth 14 never reached a second admission, so its
-reservation assertion was only checked against the empty table after
-reset. At depth 20 its prefetch-room assertion failed in cycle 15, on a
-candidate in ring 3 that was checked against a higher head in ring 2. The
-assertion counted the bound back from the commit and allowed four cycles
-between the candidate's check and the commit, but every higher head that
-is checked moves the commit six cycles later. Interface (Job life cycle,
-Admission) places the bound at the cycle in which the check is made, and
-the design checks the lead there, so the harness now records the time of
-the candidate's check and the assertion uses it. This is a fault of the
-harness, not of msv_cmd.
+Reductions
+~~~~~~~~~~
 
-The latency assertion is the expensive one. Its five latencies are
-computed twice, once in msv_cmd_calc from the descriptor it was given and
-once in the harness from the admitted descriptor, so the solver has to
-show that two copies of the latency multipliers agree. With the whole
-harness, ``abc bmc3`` (its default solver) had not finished cycle 9 after
-two minutes, with CaDiCaL (``abc bmc3 -c``) cycle 9 took 88 s and cycle 10
-more than four minutes, and ``smtbmc bitwuzla`` had not finished cycle 9
-after 90 s. Taking the reference latencies from the calculator's own
-descriptor register and checking that register against the admitted
-descriptor made no difference, so the assertion stays in its original
-form, in its own task, at the depth of the first admission.
+* The job table and calculator proofs keep the 64-bit timebase and cycle
+  counters. Induction did not need narrower ones, because no invariant
+  relates two times except by equality.
+* The admit and fetch harnesses keep every time below 2^12 by
+  assumption, as before. Every property there compares times only with
+  each other, so the wrap of the 64-bit counter is left out of those two
+  bounded proofs.
+* Tags are assumed distinct for the two followed decisions, which is the
+  data independence argument above.
+* K_MAX = 4 is not a shipped build. At four lanes ``lat_hh`` and
+  ``lat_back`` fall back to the values of 32 lanes (five tree levels and
+  eight sort cycles), and msv_back at K_MAX = 4 hands a K = 1 job on at 27
+  cycles against a table value of 33. The msv_back harness therefore runs
+  at K_MAX = 8, the smallest shipped build, and one for msv_hh would have
+  to as well. msv_ubuild does not elaborate below eight lanes.
+* The control proofs stop at the unit boundary. The environment of each
+  harness is given by assumptions, and the composition (fetch, admission,
+  calculator, job table) is an argument written here, not a proof.
+
+What is not proven
+~~~~~~~~~~~~~~~~~~
+
+* The latencies of msv_hh, msv_dc, msv_back and msv_ubuild have no formal
+  proof. ``abc pdr`` on msv_back at K_MAX = 8 was still open after 600 s
+  (``make formal-open``, outside CI), and msv_hh, msv_dc and msv_ubuild
+  have no harness. Their hand-off at the table latency is checked in
+  simulation by the stage checkers and by msv_cmd_chk.
+* That the hand-off bank a stage writes is free when it starts has no
+  formal proof of its own. It follows from the reservations that
+  ``admit admit`` checks to depth 20 and from the exact stage latencies.
+* "Every admitted job retires" is proven as a safety property only: the
+  job stays in its slot until its record is sent and the record is sent
+  once. That the record is eventually sent needs fairness of the write
+  responses and was not proven.
 
 Results
 ~~~~~~~
 
-``make cmd-formal`` runs the eight tasks two at a time and gives each one
-240 s (``FORMAL_TIMEOUT`` sets another limit, ``FORMAL_JOBS`` another
-number of workers). A time-out, an error or any status other than PASS
-fails the task, and the runner stops the solvers of a task that times
-out. It prints the depth, engine, status and time of every task and a
-closing count. With ``FORMAL_TIMEOUT=25`` seven tasks report TIMEOUT and
-the target fails. The run below was made on the shared machine at a load
-of about 33 on eight cores, and took 5 minutes 40 s and 568 s of
-processor time. The longest task used 159 of its 240 s there, and 173 s
-in an earlier run at a load of about 40.
+``make formal`` runs the thirteen tasks three at a time (``FORMAL_JOBS``
+sets another number) and gives each one 300 s (``FORMAL_TIMEOUT``). A
+time-out, an error, an undecided induction or any status other than PASS
+fails the task, and the runner stops the solvers of a task that times out.
+It prints the kind, engine, status and time of every task and a closing
+count, and ``make cmd-formal`` runs the tasks of ``formal/cmd`` alone. The
+run below was made on the shared machine at a load of about 22 on eight
+cores and took 256 s of wall clock.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Mode
-     - Depth
+     - Kind
      - Engine
      - Status
      - Time
-   * - ``jobs order``
-     - bmc
-     - 20
-     - ``abc bmc3``
+   * - ``gram latency``
+     - unbounded
+     - ``abc pdr``
      - PASS
-     - 87 s
-   * - ``jobs jobs``
-     - bmc
-     - 20
-     - ``abc bmc3``
-     - PASS
-     - 99 s
+     - 256 s
    * - ``fetch bmc``
-     - bmc
-     - 16
+     - bounded, depth 16
      - ``abc bmc3``
      - PASS
-     - 148 s
+     - 44 s
    * - ``admit sched``
-     - bmc
-     - 10
+     - bounded, depth 10
      - ``abc bmc3 -c``
      - PASS
-     - 159 s
+     - 94 s
    * - ``admit admit``
-     - bmc
-     - 20
+     - bounded, depth 20
      - ``abc bmc3``
      - PASS
-     - 105 s
+     - 66 s
+   * - ``jobs order``
+     - unbounded, k = 4
+     - ``smtbmc yices``
+     - PASS
+     - 40 s
+   * - ``jobs release``
+     - unbounded, k = 4
+     - ``smtbmc yices``
+     - PASS
+     - 11 s
+   * - ``jobs deadline``
+     - unbounded, k = 4
+     - ``smtbmc yices``
+     - PASS
+     - 6 s
+   * - ``calc sched``
+     - unbounded, k = 8
+     - ``smtbmc yices``
+     - PASS
+     - 92 s
    * - ``admit cover``
-     - cover
-     - 20
+     - cover, depth 20
      - ``smtbmc yices``
      - PASS
-     - 39 s
+     - 19 s
    * - ``jobs cover``
-     - cover
-     - 12
+     - cover, depth 12
      - ``smtbmc yices``
      - PASS
-     - 30 s
+     - 15 s
+   * - ``calc cover``
+     - cover, depth 8
+     - ``smtbmc yices``
+     - PASS
+     - 1 s
    * - ``fetch cover``
-     - cover
-     - 12
+     - cover, depth 12
      - ``smtbmc yices``
      - PASS
-     - 4 s
+     - 2 s
+   * - ``gram cover``
+     - cover, depth 60
+     - ``smtbmc yices``
+     - PASS
+     - 2 s
 
 The cover tasks reach a rejected admission in cycle 3, the first admitted
-job in cycle 9 and the second in cycle 18. In the jobs harness a record
-leaves with two jobs in the table in cycle 3, stage 1 starts in cycle 5,
-the record of a job that ran leaves in cycle 8, and a ninth decision goes
-into a reused slot in cycle 9. In the fetch harness a head is taken in
-cycle 4 and a record returns its slot in cycle 5.
+job in cycle 9 and the second in cycle 18. In the jobs harness stage 1 starts in cycle 5, B's
+record leaves after A's in cycle 6, a record of a job that ran and a
+record with DEADLINE_MISS leave in cycle 8, and a ninth decision goes into
+a reused slot in cycle 10. The
+calculator gives a schedule for M = 8 and K = 4, and schedules in two
+consecutive cycles. msv_gram hands on a job of M = 8 and K = 4 in cycle 28
+and takes a new job in the cycle it hands on another. The cover tasks do
+not reach a record sent from a reused slot, which needs about 30 cycles,
+but the induction proofs hold in every reachable state, reused slots
+included.
 
-No proof is unbounded. ``abc pdr`` ran for 420 s on the assertions of
-``fetch bmc`` and of ``jobs jobs``. It proved one of the four assertions
-of the jobs group and none of the fetch group, so the tasks stay bounded.
-k-induction was not tried, because the harnesses have no strengthening
-invariants for it.
+We checked that the new proofs can fail, on faults in a scratch copy of
+the RTL that is not kept. With a stage 5 start one cycle late for T = 3 in
+msv_cmd_calc, ``calc sched`` failed in its base case at step 4. With the
+retire pointer skipping a slot after the sixth decision in msv_cmd_jobs,
+``jobs order`` ended undecided, because its 4-cycle base case cannot reach
+a sixth decision and the queue shape invariant failed in the induction
+step, and the runner counts that as a failure.
 
 Assertions in the testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The bound checker ``rtl/ctrl/msv_cmd_chk.sv`` runs in Verilator with every
-msv_cmd unit test and every top-level run. Its concurrent assertions hold
-the properties of the three formal harnesses, so what the bounded proofs
-check over 10 to 20 cycles is also checked over the whole of every
-simulation:
+Every property of the harnesses is also written as concurrent SVA in a
+bound checker, which runs in Verilator with every msv_cmd unit test and
+every top-level run. The harnesses state a property for SymbiYosys as one
+immediate expression, because Yosys takes no sequences, and the checkers
+state it with implications, ``$past`` and ``$stable`` over the whole of
+every simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Properties
+   * - ``rtl/ctrl/msv_cmd_order_chk.sv``
+     - msv_cmd_jobs
+     - Every decided job holds a slot until its record ends. A record is
+       sent only for the oldest decision, with its tag, ring, release and
+       deadline, once, and it stays unchanged until its response. The
+       deadline flag is set exactly when the results were late, and the
+       miss counter steps exactly when a flagged record ends.
+   * - ``rtl/ctrl/msv_cmd_calc_chk.sv``
+     - msv_cmd_calc
+     - A schedule leaves exactly five cycles after its descriptor unless
+       flushed, with stage 1 at the release and every further stage and
+       the finish one table latency after the previous one.
+   * - ``rtl/chan/msv_gram_latency_chk.sv``
+     - msv_gram
+     - The hand-off comes exactly ``lat_gram`` cycles after the start,
+       neither earlier nor later.
+   * - ``rtl/ctrl/msv_cmd_chk.sv``
+     - msv_cmd
+     - The properties of the fetch and admit harnesses, and the rest listed
+       below.
+
+The checker ``rtl/ctrl/msv_cmd_chk.sv`` holds:
 
 * every request to msv_dma holds its payload until it is accepted, and a
   new export request never lands on one still waiting for its turn
@@ -779,9 +914,10 @@ Continuous integration
 
 ``.ci/run`` checks that every tool is on the path, installs ccache with
 apt-get when it is missing and the Python packages with pip, and then runs
-four make targets, printing the time of each. Lint runs first. Elab then
+five make targets, printing the time of each. Lint runs first. Elab then
 starts in the background and runs beside test and, once test is done,
-beside mutants, three Yosys processes at a time.
+beside mutants, three Yosys processes at a time. Formal starts in the
+background beside test too, with three solvers at a time.
 Every target must pass, and a check that cannot run fails its target.
 
 .. list-table::
@@ -803,6 +939,10 @@ Every target must pass, and a check that cannot run fails its target.
      - ``make test``
      - Every unit test of ``dv/regress.list`` and every ``ci`` line of
        ``dv/tb/regression.list``
+   * - formal
+     - ``make formal``
+     - Every SymbiYosys task of section Formal proofs, in the background
+       beside test
    * - mutants
      - ``make mutants``
      - Every row of ``dv/mutants/mutants.tsv`` against its catching test

@@ -123,7 +123,7 @@ def main():
                 bound = f"unbounded, k {depth}"
             else:
                 bound = f"depth {depth}"
-            print(f"formal: {folder}/{harness:6} {task:8} {mode:5} {bound:15} {engine:15} "
+            print(f"formal: {folder + '/' + harness:12} {task:8} {mode:5} {bound:15} {engine:15} "
                   f"{status:8} {seconds:5.0f} s", flush=True)
             if status != "PASS":
                 failed += 1

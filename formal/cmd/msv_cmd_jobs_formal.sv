@@ -380,6 +380,7 @@ module msv_cmd_jobs_formal
   always_comb begin
     if (rst_n) begin
       cover (rec_accept && (rec.outcome == OUTCOME_OK));
+      cover (rec_accept && rec.flags[FLAG_DEADLINE_MISS]);
       cover (rec_accept && (rec.tag == tag_b) && a_first_q);
       cover (cmd_gram_start);
       cover (admit_jobs_valid && u_jobs.alloc_ptr_q == PTR_W'(JOB_SLOTS + 1));
