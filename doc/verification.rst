@@ -864,10 +864,15 @@ a stale-read flag is set only while its ring's read is in flight, and a
 head is in its reading state exactly while its read is in flight.
 
 Every assertion written for the harness properties was made to fire, by
-a fault placed in a scratch copy of the RTL and selected with a plusarg
-of the unit testbench. None of those faults is kept in the tree. The
-fault and the msv_cmd unit test in which the assertion fired are listed
-below.
+a fault placed in a scratch copy of the RTL. The faults of the first
+eleven rows were selected with a plusarg of the unit testbench, and the
+last three rows were one scratch copy with three faults, run with
+``+verilator+error+limit`` raised so that every assertion could report.
+None of those faults is kept in the tree. The fault and the msv_cmd unit
+test in which the assertion fired are listed below. The assertions
+``a_live``, ``a_record_once``, ``a_record_end`` and ``a_record_stable`` of
+msv_cmd_order_chk and both assertions of msv_gram_latency_chk have not
+been made to fire in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -908,6 +913,17 @@ below.
    * - Prefetch room of the release
      - the lead left out of the candidate's check
      - ``lead boundary``
+   * - Record fields of its decision (``a_record``), and the deadline
+       flag (``a_deadline_flag``)
+     - deadline_time of the record raised by one for odd tags
+       (``msv_cmd_jobs``)
+     - ``basic``, and ``two rings`` for the flag
+   * - Miss counter on the record end (``a_deadline_count``)
+     - a LATE_INPUT record counted as a deadline miss (``msv_cmd_jobs``)
+     - ``input errors``
+   * - Schedule against the table (``a_schedule``)
+     - stage 5 start one cycle late for T = 3 (``msv_cmd_calc``)
+     - ``calc sweep``, and ``split GRAM bank -1`` in msv_cmd
 
 Continuous integration
 ----------------------

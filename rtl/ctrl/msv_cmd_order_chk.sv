@@ -78,7 +78,16 @@ module msv_cmd_order_chk
     rec_accept |-> (live != '0) && (rec.tag == head.tag) && (cmd_dma_rec_req.ring == head.ring)
                    && (rec.ring == head.ring) && (rec.release_time == head.release_time)
                    && (rec.deadline_time == head.deadline_time))
-  else $error("%m: record of tag %0h, expected %0h", rec.tag, head.tag);
+  else
+    $error(
+        "%m: record of tag %0h with release %0d and deadline %0d, expected tag %0h with %0d and %0d",
+        rec.tag,
+        rec.release_time,
+        rec.deadline_time,
+        head.tag,
+        head.release_time,
+        head.deadline_time
+    );
 
   // A record is sent once and ends before the next one is sent
   logic outstanding_q;
