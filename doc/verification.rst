@@ -865,12 +865,13 @@ head is in its reading state exactly while its read is in flight.
 
 Every assertion written for the harness properties was made to fire, by
 a fault placed in a scratch copy of the RTL. The faults of the first
-eleven rows were selected with a plusarg of the unit testbench, and the
-last three rows were one scratch copy with three faults, run with
-``+verilator+error+limit`` raised so that every assertion could report.
+eleven rows were selected with a plusarg of the unit testbench. The next
+three rows were one scratch copy with three faults and the last row a
+second copy, each run with ``+verilator+error+limit`` raised so that every
+assertion could report.
 None of those faults is kept in the tree. The fault and the msv_cmd unit
 test in which the assertion fired are listed below. The assertions
-``a_live``, ``a_record_once``, ``a_record_end`` and ``a_record_stable`` of
+``a_live``, ``a_record_end`` and ``a_record_stable`` of
 msv_cmd_order_chk and both assertions of msv_gram_latency_chk have not
 been made to fire in simulation.
 
@@ -924,6 +925,10 @@ been made to fire in simulation.
    * - Schedule against the table (``a_schedule``)
      - stage 5 start one cycle late for T = 3 (``msv_cmd_calc``)
      - ``calc sweep``, and ``split GRAM bank -1`` in msv_cmd
+   * - A record sent once (``a_record_once``)
+     - a record request taken with its tag ending in binary 11 sent again
+       (``msv_cmd_jobs``)
+     - ``param errors``
 
 Continuous integration
 ----------------------
