@@ -1,4 +1,4 @@
-// Formal harness of the stage 4 sequencer: the hand-off comes exactly its table latency after the start
+// Formal harness of the stage 4 sequencer: the hand-off comes exactly lat_back after the start
 module msv_back_formal
   import msv_pkg::*;
   import msv_sched_pkg::*;
@@ -112,7 +112,7 @@ module msv_back_formal
 
   always_comb begin
     if (rst_n) begin
-      cover (back_ub_start && (dc_back_job.k == K_W'(K_MAX)));
+      cover (back_ub_start && (back_ub_job.k == K_W'(K_MAX)));
       cover (back_ub_start && dc_back_start);
     end
   end
