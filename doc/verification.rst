@@ -598,7 +598,7 @@ two live decisions sit in the queue in their decision order. The release
 task adds that the release pointer lies between the other two, that every
 job behind it has started or failed and none ahead of it has started, and
 that the registered release equals the table entry it stands for. With
-these, 4-induction closes each task in seconds.
+these, 4-induction closes each task within a minute.
 
 The records of one ring leave in the order of its descriptors because
 msv_cmd_fetch takes each ring's descriptors in order into its head
@@ -646,7 +646,7 @@ one. A third admission is not reached.
 ``admit sched`` runs to depth 10 and checks only an admission in cycle 9,
 the earliest one, whose candidate was selected at once and had no higher
 head to check. Its latency assertion compares two copies of the latency
-multipliers, which took 94 s to depth 10 in the run below and grows
+multipliers, which took 83 s to depth 10 in the run below and grows
 steeply with each further cycle, so the task cannot reach a second
 admission (cycle 18) within the time of CI. The latency part of it is covered without a bound
 by ``calc sched``, which leaves only the conversion of the release to the
@@ -679,9 +679,9 @@ What is not proven
 ~~~~~~~~~~~~~~~~~~
 
 * The latencies of msv_hh, msv_dc, msv_back and msv_ubuild have no formal
-  proof. ``abc pdr`` on msv_back at K_MAX = 8 was still open after 600 s
-  (``make formal-open``, outside CI), and msv_hh, msv_dc and msv_ubuild
-  have no harness. Their hand-off at the table latency is checked in
+  proof. ``abc pdr`` on msv_back at K_MAX = 8 was still open after
+  1,200 s in ``make formal-open``, which runs outside CI and fails on it,
+  and msv_hh, msv_dc and msv_ubuild have no harness. Their hand-off at the table latency is checked in
   simulation by the stage checkers and by msv_cmd_chk.
 * That the hand-off bank a stage writes is free when it starts has no
   formal proof of its own. It follows from the reservations that
@@ -695,13 +695,16 @@ Results
 ~~~~~~~
 
 ``make formal`` runs the thirteen tasks three at a time (``FORMAL_JOBS``
-sets another number) and gives each one 300 s (``FORMAL_TIMEOUT``). A
+sets another number) and gives each one 300 s, except ``gram latency``,
+which gets 540 s because it took between 239 and 285 s in three runs
+(``FORMAL_TIMEOUT`` sets one limit for all). A
 time-out, an error, an undecided induction or any status other than PASS
 fails the task, and the runner stops the solvers of a task that times out.
 It prints the kind, engine, status and time of every task and a closing
-count, and ``make cmd-formal`` runs the tasks of ``formal/cmd`` alone. The
-run below was made on the shared machine at a load of about 22 on eight
-cores and took 256 s of wall clock.
+count, and ``make cmd-formal`` runs the tasks of ``formal/cmd`` alone. With
+``FORMAL_TIMEOUT=20`` five of the eleven tasks of ``make cmd-formal``
+report TIMEOUT and the target fails. The run below was made on the shared
+machine at a load of about 10 on eight cores and took 285 s of wall clock.
 
 .. list-table::
    :header-rows: 1
@@ -715,62 +718,62 @@ cores and took 256 s of wall clock.
      - unbounded
      - ``abc pdr``
      - PASS
-     - 256 s
+     - 285 s
    * - ``fetch bmc``
      - bounded, depth 16
      - ``abc bmc3``
      - PASS
-     - 44 s
+     - 38 s
    * - ``admit sched``
      - bounded, depth 10
      - ``abc bmc3 -c``
      - PASS
-     - 94 s
+     - 83 s
    * - ``admit admit``
      - bounded, depth 20
      - ``abc bmc3``
      - PASS
-     - 66 s
+     - 54 s
    * - ``jobs order``
      - unbounded, k = 4
      - ``smtbmc yices``
      - PASS
-     - 40 s
+     - 32 s
    * - ``jobs release``
      - unbounded, k = 4
      - ``smtbmc yices``
      - PASS
-     - 11 s
+     - 12 s
    * - ``jobs deadline``
      - unbounded, k = 4
      - ``smtbmc yices``
      - PASS
-     - 6 s
+     - 5 s
    * - ``calc sched``
      - unbounded, k = 8
      - ``smtbmc yices``
      - PASS
-     - 92 s
+     - 71 s
    * - ``admit cover``
      - cover, depth 20
      - ``smtbmc yices``
      - PASS
-     - 19 s
+     - 17 s
    * - ``jobs cover``
      - cover, depth 12
      - ``smtbmc yices``
      - PASS
-     - 15 s
+     - 17 s
    * - ``calc cover``
      - cover, depth 8
      - ``smtbmc yices``
      - PASS
-     - 1 s
+     - 2 s
    * - ``fetch cover``
      - cover, depth 12
      - ``smtbmc yices``
      - PASS
-     - 2 s
+     - 3 s
    * - ``gram cover``
      - cover, depth 60
      - ``smtbmc yices``

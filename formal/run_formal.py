@@ -36,7 +36,15 @@ OPEN = [
 ]
 
 WORKERS = int(os.environ.get("FORMAL_JOBS", "3"))
-TIMEOUT = int(os.environ.get("FORMAL_TIMEOUT", "300"))
+TIMEOUT = os.environ.get("FORMAL_TIMEOUT")
+
+# The Gram proof took 239 to 285 s, so it gets more than the 300 s of the others. It starts
+# first and the rest take about 340 s on the other two workers, so a run stays within 10 minutes.
+LIMITS = {("stages", "gram", "latency"): 540}
+
+
+def limit(job):
+    return int(TIMEOUT) if TIMEOUT else LIMITS.get(job, 300)
 
 
 def sby_sections(path):
@@ -82,7 +90,7 @@ def run(job, build):
     except OSError as error:
         return job, "ERROR", 0.0, str(error)
     try:
-        text, _ = proc.communicate(timeout=TIMEOUT)
+        text, _ = proc.communicate(timeout=limit(job))
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGTERM)
         try:
