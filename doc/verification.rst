@@ -646,7 +646,7 @@ one. A third admission is not reached.
 ``admit sched`` runs to depth 10 and checks only an admission in cycle 9,
 the earliest one, whose candidate was selected at once and had no higher
 head to check. Its latency assertion compares two copies of the latency
-multipliers, which took 83 s to depth 10 in the run below and grows
+multipliers, which took 89 s to depth 10 in the run below and grows
 steeply with each further cycle, so the task cannot reach a second
 admission (cycle 18) within the time of CI. The latency part of it is covered without a bound
 by ``calc sched``, which leaves only the conversion of the release to the
@@ -696,7 +696,7 @@ Results
 
 ``make formal`` runs the thirteen tasks three at a time (``FORMAL_JOBS``
 sets another number) and gives each one 300 s, except ``gram latency``,
-which gets 540 s because it took between 239 and 285 s in three runs
+which gets 540 s because it took between 239 and 326 s in four runs
 (``FORMAL_TIMEOUT`` sets one limit for all). A
 time-out, an error, an undecided induction or any status other than PASS
 fails the task, and the runner stops the solvers of a task that times out.
@@ -704,7 +704,7 @@ It prints the kind, engine, status and time of every task and a closing
 count, and ``make cmd-formal`` runs the tasks of ``formal/cmd`` alone. With
 ``FORMAL_TIMEOUT=20`` five of the eleven tasks of ``make cmd-formal``
 report TIMEOUT and the target fails. The run below was made on the shared
-machine at a load of about 10 on eight cores and took 285 s of wall clock.
+machine at a load of about 10 on eight cores and took 326 s of wall clock.
 
 .. list-table::
    :header-rows: 1
@@ -718,22 +718,22 @@ machine at a load of about 10 on eight cores and took 285 s of wall clock.
      - unbounded
      - ``abc pdr``
      - PASS
-     - 285 s
+     - 326 s
    * - ``fetch bmc``
      - bounded, depth 16
      - ``abc bmc3``
      - PASS
-     - 38 s
+     - 41 s
    * - ``admit sched``
      - bounded, depth 10
      - ``abc bmc3 -c``
      - PASS
-     - 83 s
+     - 89 s
    * - ``admit admit``
      - bounded, depth 20
      - ``abc bmc3``
      - PASS
-     - 54 s
+     - 52 s
    * - ``jobs order``
      - unbounded, k = 4
      - ``smtbmc yices``
@@ -743,27 +743,27 @@ machine at a load of about 10 on eight cores and took 285 s of wall clock.
      - unbounded, k = 4
      - ``smtbmc yices``
      - PASS
-     - 12 s
+     - 11 s
    * - ``jobs deadline``
      - unbounded, k = 4
      - ``smtbmc yices``
      - PASS
-     - 5 s
+     - 6 s
    * - ``calc sched``
      - unbounded, k = 8
      - ``smtbmc yices``
      - PASS
-     - 71 s
+     - 76 s
    * - ``admit cover``
      - cover, depth 20
      - ``smtbmc yices``
      - PASS
-     - 17 s
+     - 20 s
    * - ``jobs cover``
      - cover, depth 12
      - ``smtbmc yices``
      - PASS
-     - 17 s
+     - 18 s
    * - ``calc cover``
      - cover, depth 8
      - ``smtbmc yices``
