@@ -704,7 +704,7 @@ It prints the kind, engine, status and time of every task and a closing
 count, and ``make cmd-formal`` runs the tasks of ``formal/cmd`` alone. With
 ``FORMAL_TIMEOUT=20`` five of the eleven tasks of ``make cmd-formal``
 report TIMEOUT and the target fails. The run below was made on the shared
-machine at a load of about 10 on eight cores and took 326 s of wall clock.
+machine at a load of 3 to 10 on eight cores and took 326 s of wall clock.
 
 .. list-table::
    :header-rows: 1

@@ -39,7 +39,8 @@ WORKERS = int(os.environ.get("FORMAL_JOBS", "3"))
 TIMEOUT = os.environ.get("FORMAL_TIMEOUT")
 
 # The Gram proof took 239 to 326 s, so it gets more than the 300 s of the others. It starts
-# first and the rest take about 340 s on the other two workers, so a run stays within 10 minutes.
+# first and the rest take about 350 s of solver time on the other two workers, so a run stays
+# within 10 minutes.
 LIMITS = {("stages", "gram", "latency"): 540}
 
 
