@@ -51,51 +51,61 @@ module msv_dcvec_select
   assign block = STEP_W'(1) << ctrl.level;
 
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl.last, base};
+  assign unused_inputs = ctrl.last;
 
   // Close-pole pair of this position. The decode registers which lanes hold the two
-  // halves of its tree group, so only the live flags are of this cycle. We pick the
-  // operands one-hot over the lanes rather than through the encoded positions,
-  // because live changes in the cycle before and the encoder and the wide index mux
-  // behind it did not fit in the cycle with the operator's first stage. Without a
-  // pair member the select falls back to position 0, as the encoded position does.
+  // halves of its tree group, so only the live flags are of this cycle. They change
+  // in the cycle before, so we pick the pair through a tree of 2:1 selects, in which
+  // each level waits only for the OR of its live flags. A one-hot pick behind a
+  // priority encoder missed 3 ns into the adder's first stage. Without a pair member
+  // the select falls back to position 0.
   always_comb begin
-    logic [K_MAX-1:0] left;
-    logic [K_MAX-1:0] right;
-    logic [K_MAX-1:0] pick_i;
-    logic [K_MAX-1:0] pick_j;
+    logic [K_MAX-1:0] left_any;
+    logic [K_MAX-1:0] right_any;
+    logic [POS_W-1:0] left_position[K_MAX];
+    logic [POS_W-1:0] right_position[K_MAX];
+    msv_fp32_t left_pole[K_MAX];
+    msv_fp32_t right_pole[K_MAX];
+    msv_fp32_t left_weight[K_MAX];
+    msv_fp32_t right_weight[K_MAX];
     for (int source = 0; source < K_MAX; source++) begin
-      left[source]  = pair_left[source] && live[source];
-      right[source] = pair_right[source] && live[source];
+      left_any[source]       = pair_left[source] && live[source];
+      right_any[source]      = pair_right[source] && live[source];
+      left_position[source]  = POS_W'(K_W'(source) - base);
+      right_position[source] = POS_W'(K_W'(source) - base);
+      left_pole[source]      = pole[source];
+      right_pole[source]     = pole[source];
+      left_weight[source]    = weight_z[source];
+      right_weight[source]   = weight_z[source];
     end
-    for (int source = 0; source < K_MAX; source++) begin
-      pick_i[source] = left[source] && !(|(left >> (source + 1)));
-      pick_j[source] = right[source] && !(|(right << (K_MAX - source)));
-      if (K_W'(source) == base) begin
-        pick_i[source] = pick_i[source] || !(|left);
-        pick_j[source] = pick_j[source] || !(|right);
+
+    // Node at index node covers width 2 * span, the left member is the last live
+    // lane and the right member the first
+    for (int span = 1; span < K_MAX; span = span * 2) begin
+      for (int node = 0; node < K_MAX; node = node + 2 * span) begin
+        if (left_any[node+span]) begin
+          left_position[node] = left_position[node+span];
+          left_pole[node]     = left_pole[node+span];
+          left_weight[node]   = left_weight[node+span];
+        end
+        if (!right_any[node]) begin
+          right_position[node] = right_position[node+span];
+          right_pole[node]     = right_pole[node+span];
+          right_weight[node]   = right_weight[node+span];
+        end
+        left_any[node]  = left_any[node] || left_any[node+span];
+        right_any[node] = right_any[node] || right_any[node+span];
       end
     end
-    pair_i   = '0;
-    pair_j   = '0;
-    pole_i   = FP32_ZERO;
-    pole_j   = FP32_ZERO;
-    weight_i = FP32_ZERO;
-    weight_j = FP32_ZERO;
-    for (int source = 0; source < K_MAX; source++) begin
-      if (pick_i[source]) begin
-        pair_i   = pair_i | POS_W'(K_W'(source) - base);
-        pole_i   = pole_i | pole[source];
-        weight_i = weight_i | weight_z[source];
-      end
-      if (pick_j[source]) begin
-        pair_j   = pair_j | POS_W'(K_W'(source) - base);
-        pole_j   = pole_j | pole[source];
-        weight_j = weight_j | weight_z[source];
-      end
-    end
-    role_left  = live_q && (|left) && (|right) && (pair_i == offset);
-    role_right = live_q && (|left) && (|right) && (pair_j == offset);
+
+    pair_i = left_any[0] ? left_position[0] : '0;
+    pair_j = right_any[0] ? right_position[0] : '0;
+    pole_i = left_any[0] ? left_pole[0] : pole[KIDX_W'(base)];
+    pole_j = right_any[0] ? right_pole[0] : pole[KIDX_W'(base)];
+    weight_i = left_any[0] ? left_weight[0] : weight_z[KIDX_W'(base)];
+    weight_j = right_any[0] ? right_weight[0] : weight_z[KIDX_W'(base)];
+    role_left = live_q && left_any[0] && right_any[0] && (pair_i == offset);
+    role_right = live_q && left_any[0] && right_any[0] && (pair_j == offset);
   end
 
   // Rotation of the current undo group
