@@ -5,8 +5,9 @@ BUILD ?= default
 # (macro placement, timing repair) would take hours
 SYN_STAGE ?= floorplan
 SYN_DIR = build/syn/$(BUILD)
-# A run with kept blocks has a folder of its own beside the flattened run of the same unit
-SYN_UNIT_DIR = $(SYN_DIR)/$(UNIT)$(if $(SYN_KEEP),-kept)
+# A run with kept blocks or with abstracts has a folder of its own beside the flattened run of
+# the same unit
+SYN_UNIT_DIR = $(SYN_DIR)/$(UNIT)$(if $(SYN_KEEP),-kept)$(if $(SYN_HIER_BLOCKS),-hier)
 SYN_RESULTS ?= $(SYN_DIR)/results.txt
 SYN_OPS = msv_fp_add msv_fp_mul msv_fp_cmac msv_fp_div msv_fp_recip msv_fp_sqrt \
           msv_fp_i2f msv_fp_f2i16
@@ -65,7 +66,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 SYN_STA_STEM = $(if $(SYN_KEEP),1_2_cut,$(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan))
 SYN_NETLIST_DIR = $(SYN_UNIT_DIR)/results/asap7/$(UNIT)/base
 
-.PHONY: synth synth-ops synth-units synth-top synth-join synth-hold
+.PHONY: synth synth-ops synth-units synth-top synth-join synth-hold synth-abstract synth-netlist synth-hier
 
 # Command prefixes: SYN_LOCK for the timing step and SYN_LOCK_SYNTH for the Yosys step, such
 # as a lock shared with other large jobs, and SYN_CAP for every Yosys and OpenROAD step, such as
@@ -157,3 +158,70 @@ synth-hold:
 	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hold.tcl RUN_LOG_NAME_STEM=msv_hold \
 	  MSV_STA_STEM=$(SYN_STA_STEM) > $(SYN_UNIT_DIR)/hold.log 2>&1
 	@grep -E "^corner|slack \\(" $(SYN_UNIT_DIR)/hold.log
+
+# Hierarchical timing. Every block is synthesized once at its largest instance and timed on
+# its own (hier.tcl), which also writes its Liberty abstract (write_timing_model) and a LEF view
+# with its pins to $(SYN_ABSTRACT_DIR). A parent is synthesized with its children as black
+# boxes and timed with their abstracts, so every path into, out of and between the children
+# is timed at the parent, and the parent's own abstract goes one level up.
+SYN_ABSTRACT_DIR = $(SYN_DIR)/abstract
+SYN_HIER_BLOCKS_msv_hh = $(SYN_KEEP_msv_hh)
+SYN_HIER_BLOCKS_msv_back = $(SYN_KEEP_msv_back)
+SYN_HIER_BLOCKS_msv_gram = $(SYN_KEEP_msv_gram)
+SYN_HIER_BLOCKS_msv_ubuild = $(SYN_KEEP_msv_ubuild)
+SYN_HIER_BLOCKS_msv_dc_engine = $(SYN_KEEP_msv_dc_engine)
+SYN_HIER_BLOCKS_msv_dc = msv_dc_engine
+# msv_top has three msv_xbuf instances of different sizes, so the buffers stay in its own netlist
+SYN_HIER_BLOCKS_msv_top = msv_regs msv_cmd msv_dma msv_chbuf msv_gram msv_hh msv_reflstore \
+                          msv_dc msv_back msv_ubuild
+ABSTRACTS ?= 0
+SYN_HIER_BLOCKS ?= $(if $(filter 1,$(ABSTRACTS)),$(SYN_HIER_BLOCKS_$(UNIT)))
+
+# Bottom up: operators, the blocks inside the units, flattened units, then the parents
+SYN_HIER_LEAVES ?= $(SYN_OPS) msv_dcsec_lane msv_dcvec_lane msv_dc_lane_ops msv_hh_lane \
+                   msv_hh_scalar msv_hh_store msv_back_lane msv_back_sort msv_back_store \
+                   msv_gram_lane msv_regs msv_reflstore msv_chbuf msv_dma msv_cmd
+SYN_HIER_PARENTS ?= msv_gram msv_ubuild msv_hh msv_back msv_dc_engine msv_dc msv_top
+# Leaves mapped with the speed ABC script, the rest with the area script. ABC stopped with a
+# segmentation fault on the merge lane with the area script.
+SYN_HIER_SPEED ?= $(SYN_OPS) msv_dcvec_lane msv_hh_store
+
+# The abstract and the figure of one block, from its netlist of make synth SYN_STAGE=synth, or
+# with ABSTRACTS=1 from a netlist synthesized here with its children as black boxes
+synth-abstract:
+	@test -n "$(UNIT)" || { echo "synth-abstract: set UNIT=<module>"; exit 1; }
+	@mkdir -p $(SYN_UNIT_DIR) $(SYN_ABSTRACT_DIR)
+ifneq ($(strip $(SYN_HIER_BLOCKS)),)
+	$(SYN_LOCK_SYNTH) $(SYN_CAP) $(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_HIER_BLOCKS)" \
+	  $(CURDIR)/$(SYN_NETLIST_DIR)/1_2_yosys.v
+	cp syn/constraint.sdc $(SYN_NETLIST_DIR)/1_2_hier.sdc
+	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hier.tcl RUN_LOG_NAME_STEM=msv_hier \
+	  MSV_STA_STEM=1_2_yosys MSV_STA_SDC=1_2_hier.sdc MSV_HIER_BLOCKS="$(SYN_HIER_BLOCKS)" \
+	  MSV_ABSTRACT_DIR=$(CURDIR)/$(SYN_ABSTRACT_DIR) > $(SYN_UNIT_DIR)/hier.log 2>&1
+else
+	@test -f $(SYN_NETLIST_DIR)/1_synth.odb || \
+	  { echo "synth-abstract: run make synth UNIT=$(UNIT) SYN_STAGE=synth first"; exit 1; }
+	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hier.tcl RUN_LOG_NAME_STEM=msv_hier \
+	  MSV_STA_STEM=1_synth MSV_ABSTRACT_DIR=$(CURDIR)/$(SYN_ABSTRACT_DIR) > $(SYN_UNIT_DIR)/hier.log 2>&1
+endif
+	@python3 syn/slack.py $(UNIT) $(BUILD) hier $(SYN_UNIT_DIR) $(SYN_DIR)/hier.txt
+
+# The synthesized netlist of one unit alone, for synth-abstract
+synth-netlist:
+	@test -n "$(UNIT)" || { echo "synth-netlist: set UNIT=<module>"; exit 1; }
+	@mkdir -p $(SYN_UNIT_DIR)
+	$(SYN_LOCK_SYNTH) $(SYN_CAP) $(SYN_FLOW) synth
+
+# The whole design, bottom up, keeping going past a miss
+synth-hier:
+	@mkdir -p $(SYN_DIR)
+	@rm -f $(SYN_DIR)/hier.txt
+	@status=0; for unit in $(SYN_HIER_LEAVES); do \
+	  $(MAKE) --no-print-directory synth-netlist UNIT=$$unit \
+	    ABC_AREA=$$(case " $(SYN_HIER_SPEED) " in *" $$unit "*) echo 0;; *) echo 1;; esac) \
+	    || status=1; \
+	  $(MAKE) --no-print-directory synth-abstract UNIT=$$unit || status=1; \
+	done; \
+	for unit in $(SYN_HIER_PARENTS); do \
+	  $(MAKE) --no-print-directory synth-abstract UNIT=$$unit ABSTRACTS=1 ABC_AREA=1 || status=1; \
+	done; cat $(SYN_DIR)/hier.txt; exit $$status

@@ -6,6 +6,7 @@ import sys
 
 unit, build, stage, unit_dir, results_path = sys.argv[1:6]
 kept = sys.argv[6:]
+log_name = "hier.log" if stage == "hier" else "sta.log"
 
 
 def fail(message):
@@ -18,9 +19,15 @@ slack = {}
 paths = {}
 unmatched = []
 corner = check = path = None
-with open(f"{unit_dir}/sta.log") as handle:
+total = None
+with open(f"{unit_dir}/{log_name}") as handle:
     for line in handle:
         line = line.strip()
+        # hier.tcl counts the whole block, each child abstract with its own totals
+        counted = re.match(r"total cells (\d+) area (\d+) macros (\d+)$", line)
+        if counted:
+            total = counted.groups()
+            continue
         header = re.match(r"corner (\w+) (setup|hold)$", line)
         named = re.match(r"path (\S+) (\w+) setup$", line)
         if header:
@@ -46,7 +53,25 @@ with open(f"{unit_dir}/sta.log") as handle:
 wanted = [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]
 missing = [key for key in wanted if key not in slack]
 if missing:
-    fail(f"no slack found for {missing} in {unit_dir}/sta.log")
+    fail(f"no slack found for {missing} in {unit_dir}/{log_name}")
+
+if stage == "hier":
+    if total is None:
+        fail(f"no total line in {unit_dir}/{log_name}")
+    cells, area, macros = total
+    line = (f"{unit} build={build} stage={stage} cells={cells} area={area} macros={macros} "
+            + " ".join(f"{c}_{k}={slack[(c, k)]:.1f}" for c, k in
+                       [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]))
+    for (path, corner), value in paths.items():
+        line += f" {path}_{corner}_setup=" + ("none" if value is None else f"{value:.1f}")
+    print(line)
+    with open(results_path, "a") as handle:
+        handle.write(line + "\n")
+    if any(value is None for value in paths.values()):
+        fail("no slack found for a path through a child")
+    if min(slack[("WC", "setup")], slack[("BC", "setup")]) < 0:
+        fail("negative setup slack")
+    sys.exit(0)
 
 # Cells, area and macros from the Yosys statistics of the flattened netlist
 stat_files = glob.glob(f"{unit_dir}/reports/**/synth_stat.txt", recursive=True)
