@@ -3,34 +3,45 @@ module msv_dcvec_lane_chk
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input dc_ctrl_t              ctrl,
-    input logic     [KIDX_W-1:0] lane,
-    input logic     [   K_W-1:0] base,
-    input logic     [ POS_W-1:0] offset,
-    input logic     [   K_W-1:0] size,
-    input logic     [   K_W-1:0] half,
-    input logic                  active,
-    input logic     [ POS_W-1:0] rank        [K_MAX],
-    input dc_rot_t               rotation    [K_MAX],
-    input logic                  undo_slot,
-    input logic                  undo_hit,
-    input logic     [ POS_W-1:0] undo_pos,
-    input logic                  perm_hit,
-    input logic                  q_row_done,
-    input logic                  q_right_done,
-    input logic                  u_write_i,
-    input logic                  u_write_j,
-    input logic                  q_read,
-    input logic                  mm_valid,
-    input logic     [ POS_W-1:0] mm_col,
-    input logic                  mm_right_col
+    input logic                   clk,
+    input logic                   rst_n,
+    input dc_ctrl_t               ctrl,
+    input logic      [KIDX_W-1:0] lane,
+    input logic      [   K_W-1:0] base,
+    input logic      [ POS_W-1:0] offset,
+    input logic      [   K_W-1:0] size,
+    input logic      [   K_W-1:0] half,
+    input logic                   active,
+    input logic      [ POS_W-1:0] rank        [K_MAX],
+    input dc_rot_t                rotation    [K_MAX],
+    input logic                   undo_slot,
+    input logic                   undo_hit,
+    input logic      [ POS_W-1:0] undo_pos,
+    input logic                   perm_hit,
+    input logic                   q_row_done,
+    input logic                   q_right_done,
+    input logic                   u_write_i,
+    input logic                   u_write_j,
+    input logic                   q_read,
+    input logic                   mm_valid,
+    input logic      [ POS_W-1:0] mm_col,
+    input logic                   mm_right_col,
+    input logic                   live        [K_MAX],
+    input msv_fp32_t              pole        [K_MAX],
+    input msv_fp32_t              weight_z    [K_MAX],
+    input logic      [ POS_W-1:0] pair_i,
+    input logic      [ POS_W-1:0] pair_j,
+    input msv_fp32_t              pole_i,
+    input msv_fp32_t              pole_j,
+    input msv_fp32_t              weight_i,
+    input msv_fp32_t              weight_j
 );
 
   logic [K_MAX-1:0] rank_match;
   logic [K_MAX-1:0] undo_match;
   logic mm_takes_own;
+  logic [POS_W-1:0] expected_i;
+  logic [POS_W-1:0] expected_j;
   logic unused_fields;
 
   assign unused_fields = ^{ctrl.last, base, half};
@@ -55,6 +66,45 @@ module msv_dcvec_lane_chk
           (rotation[KIDX_W'(base)|KIDX_W'(position)].tree == ctrl.tree);
     end
   end
+
+  // Close-pole pair of this position, formed from the current tree step: the last live
+  // position of the left half of its group and the first of the right half, position 0
+  // where a half has none
+  always_comb begin
+    logic [K_W-1:0] group;
+    logic [K_W-1:0] group_base;
+    logic [K_W-1:0] half_start;
+    logic right_found;
+    group = K_W'(2) << ctrl.tree;
+    group_base = K_W'(offset) & ~(group - K_W'(1));
+    half_start = group_base + (group >> 1);
+    expected_i = '0;
+    expected_j = '0;
+    right_found = 1'b0;
+    for (int position = 0; position < K_MAX; position++) begin
+      if ((K_W'(position) < size) && live[KIDX_W'(base)|KIDX_W'(position)]) begin
+        if ((K_W'(position) >= group_base) && (K_W'(position) < half_start)) begin
+          expected_i = POS_W'(position);
+        end
+        if ((K_W'(position) >= half_start) && (K_W'(position) < group_base + group) &&
+            !right_found) begin
+          expected_j  = POS_W'(position);
+          right_found = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_pair_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctrl.phase == PH_DEFL) && (ctrl.tree < ctrl.level) && (ctrl.sub == STEP_W'(0)) && active |->
+      (pair_i == expected_i) && (pair_j == expected_j) &&
+      (pole_i == pole[KIDX_W'(base)|KIDX_W'(expected_i)]) &&
+      (pole_j == pole[KIDX_W'(base)|KIDX_W'(expected_j)]) &&
+      (weight_i == weight_z[KIDX_W'(base)|KIDX_W'(expected_i)]) &&
+      (weight_j == weight_z[KIDX_W'(base)|KIDX_W'(expected_j)]))
+  else
+    $error("%m: pair %0d, %0d picked, %0d, %0d expected", pair_i, pair_j, expected_i, expected_j);
 
   // The one-cycle permutation needs exactly one source lane
   a_sort_source_single :
@@ -133,5 +183,14 @@ bind msv_dcvec_lane msv_dcvec_lane_chk u_dcvec_lane_chk (
     .q_read      (u_ram.q_rd_en),
     .mm_valid    (mm_valid_q[0]),
     .mm_col      (mm_col_q[0]),
-    .mm_right_col(mm_right_col_q[0])
+    .mm_right_col(mm_right_col_q[0]),
+    .live        (live),
+    .pole        (pole),
+    .weight_z    (weight_z),
+    .pair_i      (pair_i),
+    .pair_j      (pair_j),
+    .pole_i      (pair_pole_i),
+    .pole_j      (pair_pole_j),
+    .weight_i    (pair_weight_i),
+    .weight_j    (pair_weight_j)
 );
