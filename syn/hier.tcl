@@ -86,8 +86,8 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $corner -format full -digits 1
 }
 
-# Worst path through the pins of each child kind, so a path between two children is named
-foreach child $children {
+# Worst path through the pins of each child kind, slow on a parent with many child pins
+foreach child [expr {[env_var_or_empty MSV_HIER_THROUGH] eq "1" ? $children : {}}] {
   set pins [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name == $child" *]]
   if {[llength $pins] == 0} {
     continue
@@ -96,14 +96,6 @@ foreach child $children {
     puts "path through_$child $corner setup"
     report_checks -path_delay max -scenes $corner -through $pins -format full -digits 1
   }
-}
-
-# The abstract: arcs start and end at the block pins, because the budgets belong to the parent
-set_input_delay 0 -clock clk [all_inputs -no_clocks]
-set_output_delay 0 -clock clk [all_outputs]
-foreach corner $::env(CORNERS) {
-  write_timing_model -scene $corner -library_name ${top}_$corner -cell_name $top \
-    $abstract_dir/${top}_$corner.lib
 }
 
 # A LEF view with the block's pins, which the parent's link needs. Size follows the area, the
@@ -115,11 +107,26 @@ puts $lef "MACRO $top\n  CLASS BLOCK ;\n  ORIGIN 0 0 ;\n  SIZE $side BY $side ;"
 foreach port [get_ports *] {
   set name [get_full_name $port]
   set direction [string toupper [get_property $port direction]]
-  puts $lef "  PIN $name\n    DIRECTION $direction ;\n    USE [expr {$name eq "clk" ? "CLOCK" : "SIGNAL"}] ;"
-  puts $lef "    PORT\n      LAYER M4 ;\n        RECT 0 0 0.024 0.024 ;\n    END\n  END $name"
+  set use [expr {$name eq "clk" ? "CLOCK" : "SIGNAL"}]
+  set text "  PIN $name\n    DIRECTION $direction ;\n    USE $use ;\n    PORT\n      LAYER M4 ;\n"
+  append text "        RECT 0 0 0.024 0.024 ;\n    END\n  END $name"
+  puts $lef $text
 }
 puts $lef "END $top\n\nEND LIBRARY"
 close $lef
+
+# The abstract: arcs start and end at the block pins, because the budgets belong to the parent.
+# With two corners loaded, write_timing_model takes the internal delays of the slow corner for
+# the arcs of the fast one as well, so the make rule runs one corner per session.
+if {[llength $::env(CORNERS)] != 1} {
+  error "hier.tcl writes abstracts with one corner per run, CORNERS is $::env(CORNERS)"
+}
+set_input_delay 0 -clock clk [all_inputs -no_clocks]
+set_output_delay 0 -clock clk [all_outputs]
+foreach corner $::env(CORNERS) {
+  write_timing_model -scene $corner -library_name ${top}_$corner -cell_name $top \
+    $abstract_dir/${top}_$corner.lib
+}
 
 set handle [open $abstract_dir/$top.txt w]
 puts $handle "$cells [format %.1f $area] $macros"

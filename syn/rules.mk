@@ -29,9 +29,6 @@ SYN_KEEP_msv_back = msv_back_lane msv_back_sort msv_back_store $(SYN_FP_OPS)
 SYN_KEEP_msv_gram = msv_gram_lane $(SYN_FP_OPS)
 SYN_KEEP_msv_ubuild = $(SYN_FP_OPS)
 SYN_KEEP_msv_dc_engine = msv_dcsec_lane msv_dcvec_lane msv_dc_lane_ops
-SYN_KEEP_msv_top = msv_hh_lane msv_hh_store msv_hh_scalar msv_gram_lane msv_back_lane \
-                   msv_back_sort msv_back_store msv_dcsec_lane msv_dcvec_lane msv_dc_lane_ops \
-                   $(SYN_FP_OPS)
 KEEP ?= 0
 SYN_KEEP ?= $(if $(filter 1,$(KEEP)),$(SYN_KEEP_$(UNIT)))
 
@@ -66,7 +63,7 @@ SYN_FLOW = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 SYN_STA_STEM = $(if $(SYN_KEEP),1_2_cut,$(if $(filter synth,$(SYN_STAGE)),1_synth,2_floorplan))
 SYN_NETLIST_DIR = $(SYN_UNIT_DIR)/results/asap7/$(UNIT)/base
 
-.PHONY: synth synth-ops synth-units synth-top synth-join synth-hold synth-abstract synth-netlist synth-hier
+.PHONY: synth synth-ops synth-units synth-join synth-hold synth-abstract synth-netlist synth-hier
 
 # Command prefixes: SYN_LOCK for the timing step and SYN_LOCK_SYNTH for the Yosys step, such
 # as a lock shared with other large jobs, and SYN_CAP for every Yosys and OpenROAD step, such as
@@ -116,12 +113,6 @@ synth-units:
 	@status=0; for unit in $(SYN_UNITS); do \
 	  $(MAKE) --no-print-directory synth UNIT=$$unit SYN_STAGE=synth ABC_AREA=1 || status=1; \
 	done; cat $(SYN_RESULTS); exit $$status
-
-# The whole design flattened, at a reduced build by default
-synth-top: BUILD = k8
-synth-top:
-	@mkdir -p build/syn/$(BUILD)
-	$(MAKE) --no-print-directory synth UNIT=msv_top BUILD=$(BUILD) SYN_STAGE=synth ABC_AREA=1
 
 # Blocks synthesized on their own with make synth, timed together under a wrapper netlist
 # syn/<unit>.v written for the default build
@@ -175,6 +166,10 @@ SYN_HIER_BLOCKS_msv_dc = msv_dc_engine
 SYN_HIER_BLOCKS_msv_top = msv_regs msv_cmd msv_dma msv_chbuf msv_gram msv_hh msv_reflstore \
                           msv_dc msv_back msv_ubuild
 ABSTRACTS ?= 0
+# One timing session per corner, because write_timing_model mixes the corners of one session
+SYN_HIER_CORNERS = WC BC
+# SYN_HIER_THROUGH=1 adds the worst path through the pins of each kind of child
+SYN_HIER_THROUGH ?= 0
 SYN_HIER_BLOCKS ?= $(if $(filter 1,$(ABSTRACTS)),$(SYN_HIER_BLOCKS_$(UNIT)))
 
 # Bottom up: operators, the blocks inside the units, flattened units, then the parents
@@ -194,16 +189,21 @@ synth-abstract:
 ifneq ($(strip $(SYN_HIER_BLOCKS)),)
 	$(SYN_LOCK_SYNTH) $(SYN_CAP) $(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_HIER_BLOCKS)" \
 	  $(CURDIR)/$(SYN_NETLIST_DIR)/1_2_yosys.v
+	python3 syn/hier_netlist.py $(SYN_NETLIST_DIR)/1_2_yosys.v $(SYN_NETLIST_DIR)/1_2_hier.v \
+	  $(SYN_HIER_BLOCKS)
 	cp syn/constraint.sdc $(SYN_NETLIST_DIR)/1_2_hier.sdc
-	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hier.tcl RUN_LOG_NAME_STEM=msv_hier \
-	  MSV_STA_STEM=1_2_yosys MSV_STA_SDC=1_2_hier.sdc MSV_HIER_BLOCKS="$(SYN_HIER_BLOCKS)" \
-	  MSV_ABSTRACT_DIR=$(CURDIR)/$(SYN_ABSTRACT_DIR) > $(SYN_UNIT_DIR)/hier.log 2>&1
 else
 	@test -f $(SYN_NETLIST_DIR)/1_synth.odb || \
-	  { echo "synth-abstract: run make synth UNIT=$(UNIT) SYN_STAGE=synth first"; exit 1; }
-	$(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/hier.tcl RUN_LOG_NAME_STEM=msv_hier \
-	  MSV_STA_STEM=1_synth MSV_ABSTRACT_DIR=$(CURDIR)/$(SYN_ABSTRACT_DIR) > $(SYN_UNIT_DIR)/hier.log 2>&1
+	  { echo "synth-abstract: run make synth-netlist UNIT=$(UNIT) first"; exit 1; }
 endif
+	for corner in $(SYN_HIER_CORNERS); do \
+	  $(SYN_LOCK) $(SYN_CAP) $(SYN_FLOW) CORNERS=$$corner run RUN_SCRIPT=$(CURDIR)/syn/hier.tcl \
+	    RUN_LOG_NAME_STEM=msv_hier_$$corner MSV_HIER_BLOCKS="$(SYN_HIER_BLOCKS)" \
+	    MSV_STA_STEM=$(if $(SYN_HIER_BLOCKS),1_2_hier,1_synth) \
+	    MSV_HIER_THROUGH=$(SYN_HIER_THROUGH) MSV_ABSTRACT_DIR=$(CURDIR)/$(SYN_ABSTRACT_DIR) \
+	    > $(SYN_UNIT_DIR)/hier-$$corner.log 2>&1 || exit 1; \
+	done
+	cat $(addprefix $(SYN_UNIT_DIR)/hier-,$(addsuffix .log,$(SYN_HIER_CORNERS))) > $(SYN_UNIT_DIR)/hier.log
 	@python3 syn/slack.py $(UNIT) $(BUILD) hier $(SYN_UNIT_DIR) $(SYN_DIR)/hier.txt
 
 # The synthesized netlist of one unit alone, for synth-abstract
