@@ -4,8 +4,7 @@ Every unit is synthesized with the stock OpenROAD flow scripts on ASAP7 from
 one configuration (`config.mk`) and one constraint file (`constraint.sdc`).
 The unit is picked by its module name and the build by the name of its file
 list in `rtl/builds/`, so `make synth UNIT=msv_fp_div` synthesizes the divider
-of the default build and `make synth UNIT=msv_top BUILD=k8` the whole K_MAX 8
-design, flattened. Results go to `build/syn/<build>/<unit>/`, one line per run
+of the default build. Results go to `build/syn/<build>/<unit>/`, one line per run
 is appended to `build/syn/<build>/results.txt`, and nothing from there is
 committed.
 
@@ -16,17 +15,20 @@ committed.
 | `make synth UNIT=<module> KEEP=1` | Yosys with the unit's kept blocks as black boxes, `cut.tcl`, then `sta.tcl` on the cut netlist |
 | `make synth-ops` | every FP operator, floorplan level, with the speed ABC script |
 | `make synth-units` | every unit of the default build (`SYN_UNITS`), synthesized netlist, area ABC script |
-| `make synth-top [BUILD=k8]` | the whole design flattened, synthesized netlist, area ABC script |
 | `make synth-join UNIT=<wrapper>` | the netlists of `SYN_JOIN_<wrapper>` joined under `syn/<wrapper>.v`, then `sta.tcl` |
 | `make synth-hold UNIT=<module>` | the worst hold path from a register and the count of failing hold endpoints from input ports, on a netlist of `make synth` |
+| `make synth-netlist UNIT=<module>` | Yosys alone, for `make synth-abstract` |
+| `make synth-abstract UNIT=<module> [ABSTRACTS=1]` | `hier.tcl` on the unit's synthesized netlist, or with `ABSTRACTS=1` Yosys with the unit's children as black boxes and `hier.tcl` with their abstracts (section Hierarchical timing) |
+| `make synth-hier` | every level of the default build bottom up, from the operators to msv_top |
 
 None of these is part of CI. `SYN_LOCK` puts a command prefix in front of the
 timing step and `SYN_LOCK_SYNTH` in front of the Yosys step, such as a lock
 shared with other large jobs, and `SYN_CAP` in front of every Yosys and
 OpenROAD step, such as `timeout 90m`. A run with kept blocks writes to
-`build/syn/<build>/<unit>-kept/`, so it does not overwrite the flattened run
+`build/syn/<build>/<unit>-kept/` and a run over abstracts to
+`build/syn/<build>/<unit>-hier/`, so neither overwrites the flattened run
 of the same unit. `SHARE=0` skips the resource sharing pass of Yosys (section
-Whole design). `ABC_AREA=1`
+Flattened runs dropped). `ABC_AREA=1`
 selects the flow's one-pass area mapping script instead of the five-pass
 speed script, which took most of a seven-minute run on the 82,000-cell
 Householder store. The area script's netlists are usually a little slower. A unit that is instantiated
@@ -130,79 +132,152 @@ RAMs of msv_ubuild two `fakeregfile_128x64` tiles each (64 in all), but lanes
 0 to 15 never address the third slot, so synthesis removes their second tile
 and 48 remain.
 
+## Hierarchical timing
+
+The design is far too large to synthesize flat (section Flattened runs
+dropped), so we time it as is usual for a design of this size,
+bottom up, one level at a time. Every distinct block is synthesized once, at
+its largest instance, and timed on its own with the usual port budgets by
+`hier.tcl`. The same script then writes a Liberty abstract of the block for
+each corner with OpenSTA's `write_timing_model`, holding the setup and hold
+time of every input against the clock, the clock-to-output delay of every
+output and every combinational arc from an input to an output. It also
+writes a LEF view with the block's pins, because OpenROAD links an instance
+only against a LEF master. Both go to `build/syn/<build>/abstract/`.
+
+A parent is synthesized with its children as black boxes (`make
+synth-abstract UNIT=<parent> ABSTRACTS=1`, children listed in
+`SYN_HIER_BLOCKS_<parent>` in `rules.mk`), which slang then leaves
+unelaborated, and timed with the abstracts in their place. A path from a
+register in one child through the parent's logic into a register of another
+child is therefore timed with the children's own clock-to-output and setup
+times instead of a 300 ps port budget. The parent writes its own abstract
+for the level above. Each path is timed at the lowest level that holds both
+of its ends: a path inside a block in the block's own run, and a path into,
+out of or between blocks at their parent. `SYN_HIER_THROUGH=1` adds the worst
+path through the pins of each kind of child, which is slow on a parent with
+many child pins.
+
+The abstracts are written with zero input and output delay at the block's
+pins, because the budgets belong to the parent, and after the same
+pre-placement buffering as the block's own figure. The setup and hold value
+of an input is one number, not a table over the input slew, and an output's
+delay depends on its load only. The cell count, area and macro count of a
+parent include every child with its own totals (`<block>.txt` beside the
+abstract), so the figure of msv_top is that of the whole design. The cell
+counts are taken before the buffering.
+
+| Level | Blocks | Netlist |
+|---|---|---|
+| Operators | the eight FP32 operators | flattened, speed ABC script |
+| Blocks | msv_dcsec_lane, msv_dcvec_lane, msv_dc_lane_ops, msv_hh_lane, msv_hh_scalar, msv_hh_store, msv_back_lane, msv_back_sort, msv_back_store, msv_gram_lane | flattened with their own operators, area script except msv_dcvec_lane and msv_hh_store |
+| Units | msv_regs, msv_reflstore, msv_chbuf, msv_dma, msv_cmd | flattened, area script |
+| Units over abstracts | msv_gram, msv_ubuild, msv_hh, msv_back | their blocks and FP operators as abstracts, area script |
+| Engine | msv_dc_engine over its three lane blocks, then msv_dc over its two engines | area script |
+| Whole design | msv_top over its units | the three msv_xbuf instances stay in the netlist of msv_top, because they differ in size |
+
+`make synth-hier` runs the levels in this order (`SYN_HIER_LEAVES`, then
+`SYN_HIER_PARENTS`) and collects one line per block in
+`build/syn/<build>/hier.txt`. A single block is run as `make synth-netlist
+UNIT=<block>` and `make synth-abstract UNIT=<block>`, and a parent as `make
+synth-abstract UNIT=<parent> ABSTRACTS=1` once its children have abstracts.
+The lane parameters of msv_gram (ACC_W) and msv_back (Y_DELAY, TAP_W) are the
+module defaults at the default build, so the lanes' abstracts fit their
+instances.
+
+### Flattened runs dropped
+
+The flattened K_MAX 8 design (`make synth-top`) stopped in Yosys twice, after
+70 minutes in the SAT-based resource sharing pass and, with `SHARE=0`, at
+12.2 GB in the `opt` pass before ABC. The flattened msv_gram alone needed
+13.3 GB in ABC, and the flattened msv_dc_engine did not leave the coarse
+passes in 21 minutes. The K_MAX 8 run with kept blocks timed no path that
+starts inside a kept block, because the input delays on its 160,772 kept
+pins never finished their first timing update. The hierarchical runs time
+the same paths at the full size, and none of their jobs is larger than the
+largest block, so `make synth-top` and the kept list of msv_top were
+removed. `KEEP=1` and `make synth-join` remain for the figures below that
+were measured with them.
+
 ## FP32 operators
 
-Measured with `make synth-ops` at floorplan level with the speed ABC script,
-before the timing script buffered high-fanout nets (an operator has few).
-Slack in ps, area in µm² from the Yosys report.
+Measured with `make synth-netlist UNIT=<operator>` and `make synth-abstract
+UNIT=<operator>` (the operator level of `make synth-hier`) on the RTL of
+commit 2144960, speed ABC script, synthesized netlist after the buffering of
+`hier.tcl`. Slack in ps, area in µm² from the Liberty cell areas.
 
-| Module         | Latency | WC setup | BC setup | WC hold | Area   |
-|----------------|---------|----------|----------|---------|--------|
-| `msv_fp_add`   | 2       | 1343.8   | 2044.6   | 11.1    | 237    |
-| `msv_fp_mul`   | 2       | 1336.2   | 2047.6   | 11.1    | 538    |
-| `msv_fp_cmac`  | 6       | 817.3    | 1790.5   | 11.1    | 2855   |
-| `msv_fp_div`   | 8       | 1116.8   | 2097.6   | 11.1    | 1230   |
-| `msv_fp_recip` | 8       | 1101.1   | 2087.5   | 11.1    | 1229   |
-| `msv_fp_sqrt`  | 8       | 991.9    | 2029.2   | 11.1    | 1100   |
-| `msv_fp_i2f`   | 2       | 2099.8   | 2419.6   | 11.1    | 154    |
-| `msv_fp_f2i16` | 2       | 2158.9   | 2447.5   | 11.1    | 74     |
-
-Every operator meets 3 ns at the slow corner. The worst path of the complex
-multiply-add runs from an input port into a multiplier, because each operand
-feeds two multipliers.
-
-## Units of the default build
-
-Measured with `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, the
-settings of `make synth-units`, one unit at a time. Slack is in ps,
-area in µm² from the Yosys report including macros. WC is the slow corner and
-BC the fast one. The target is positive setup slack at both corners at
-3,000 ps. The figures are for the RTL of commit 7fc9d0b, except the msv_dma
-and D&C rows, which are for commit c07e00c, and the msv_cmd row, which is for
-commit afa5bc1. On the way there msv_cmd missed 3 ns by 58.1 ps and then by
-1.3 ps at the slow corner, on a path from CRING_SIZE through the ring
-selection into `sel_ring_q`. The selection now compares the four head
-releases pairwise in parallel and applies the refilling hold at the
-selection flops, and the wb_time choice compares its candidate ends at
-once, with no cycle moved at the ports or in the records.
-
-| Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
+| Operator | Latency | Cells | Area | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
-| msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2142.5 | 26.7 |
-| msv_cmd | 160,521 | 20,147 | 0 | 629.6 | 12.6 | 1602.8 | 22.1 |
-| msv_dma | 58,449 | 8,252 | 0 | 1217.9 | 39.6 | 1990.2 | 32.8 |
-| msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 |
-| msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 |
-| msv_gram_lane (one of 64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 |
-| msv_hh_store | 82,464 | 19,843 | 128 | 1951.5 | -20.0 | 2317.5 | -20.0 |
-| msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 11.1 | 1878.8 | 20.0 |
-| msv_hh_lane (one of 32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 |
-| msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 |
-| msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 |
-| msv_back_lane (one of 32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 |
-| msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 |
-| msv_dcsec_lane (one of 32 per engine) | 25,698 | 2,645 | 0 | 808.8 | 12.6 | 1628.5 | 22.1 |
-| msv_dcvec_lane (one of 32 per engine) | 74,425 | 7,801 | 3 | 915.5 | 40.8 | 1681.4 | 16.3 |
-| msv_dc_lane_ops (one of 32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 |
+| `msv_fp_add` | 2 | 2,110 | 237 | 1203.8 | 11.1 | 1993.0 | 20.0 |
+| `msv_fp_mul` | 2 | 4,458 | 538 | 1239.7 | 11.1 | 1997.9 | 20.0 |
+| `msv_fp_cmac` | 6 | 23,871 | 2,855 | 634.6 | 11.1 | 1718.5 | 20.0 |
+| `msv_fp_div` | 8 | 9,573 | 1,230 | 893.3 | 11.1 | 1995.1 | 20.0 |
+| `msv_fp_recip` | 8 | 9,542 | 1,229 | 878.6 | 11.1 | 1994.0 | 20.0 |
+| `msv_fp_sqrt` | 8 | 8,749 | 1,100 | 710.7 | 11.1 | 1911.7 | 20.0 |
+| `msv_fp_i2f` | 2 | 1,312 | 154 | 2082.9 | 11.1 | 2415.5 | 20.0 |
+| `msv_fp_f2i16` | 2 | 616 | 74 | 2096.5 | 11.1 | 2419.5 | 20.0 |
 
-msv_hh_store was synthesized with the speed ABC script (`make synth
-UNIT=msv_hh_store SYN_STAGE=synth`) and timed with the same script as the
-rest. Every unit in the table meets 3 ns at both corners on its own. The D&C
-lanes do not when their operator requests are timed through the lane
-operator set (section D&C engine). The -20 ps hold figures are the
-input-to-macro paths described above.
+Every operator meets 3 ns at both corners. These figures are on the
+synthesized netlist and lie 17 to 281 ps below those of the floorplanned
+netlist that `make synth-ops` times, because the floorplan step of the flow
+also repairs setup timing (`repair_timing -setup`) by sizing and swapping
+cells. The worst path of the complex multiply-add runs from an input port
+into a multiplier, because each operand feeds two multipliers.
+
+## Blocks and units of the default build
+
+Slack is in ps and area in µm² including macros. WC is the slow corner and BC
+the fast one, and the target is positive setup slack at both corners at
+3,000 ps. Rows measured in this round come from `make synth-netlist` and
+`make synth-abstract` (the block level of `make synth-hier`) on the RTL of
+commit 2144960. The other rows are from `make synth UNIT=<unit>
+SYN_STAGE=synth ABC_AREA=1` on the commit in the last column. The RTL of
+those rows has not changed since, except that of msv_cmd (write tracker
+shares, export abort mask) and msv_hh_store (read enables), which were not
+run again in this round. msv_dcvec_lane and msv_hh_store are mapped with
+the speed ABC script, the rest with the area script.
+
+| Block or unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Commit |
+|---|---|---|---|---|---|---|---|---|
+| msv_dcsec_lane (32 per engine) | 25,457 | 2,663 | 0 | 1431.2 | 12.6 | 1934.7 | 22.1 | 2144960 |
+| msv_dcvec_lane (32 per engine) | 87,842 | 8,913 | 3 | 1575.2 | 30.6 | 2013.7 | 20.7 | 2144960 |
+| msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 | 2144960 |
+| msv_dma | 64,915 | 9,146 | 0 | 1251.9 | 28.5 | 2004.6 | 27.7 | 2144960 |
+| msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | 2144960 |
+| msv_hh_lane (32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 | 7fc9d0b |
+| msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 11.1 | 1878.8 | 20.0 | 7fc9d0b |
+| msv_back_lane (32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 | 7fc9d0b |
+| msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 | 7fc9d0b |
+| msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 | 7fc9d0b |
+| msv_gram_lane (64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 | 7fc9d0b |
+| msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2142.5 | 26.7 | 7fc9d0b |
+| msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 | 7fc9d0b |
+| msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 | 7fc9d0b |
+| msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 | 7fc9d0b |
+| msv_cmd | 160,521 | 20,147 | 0 | 629.6 | 12.6 | 1602.8 | 22.1 | afa5bc1 |
+| msv_hh_store | 82,464 | 19,843 | 128 | 1951.5 | -20.0 | 2317.5 | -20.0 | 7fc9d0b |
+
+Every block and unit in the table meets 3 ns at both corners on its own.
+msv_ubuild is timed over the abstracts of its 174 FP operators (`make
+synth-abstract UNIT=msv_ubuild ABSTRACTS=1 ABC_AREA=1`), and its cells and
+area include them. Its worst path runs from the read flag of a V RAM in
+lane 17 into the complex multiply-add of lane 15, a path between two
+operators through the unit's own logic. Its fast-corner figure uses
+operator abstracts written with both corners loaded and is pessimistic
+(section D&C engine). The worst path of msv_dma runs from the export abort
+mask (`cmd_dma_exp_abort_banks`) into the write scheduler's entries.
+The -20 ps hold figures are the input-to-macro paths described above. The
+merge lane grew by 7,200 cells and 630 µm² with the pair select tree
+(section D&C engine).
 
 msv_back_sort is listed on its own because its network has two comparator
-stages per register and was the suspected critical path of msv_back. It meets
-3 ns with 1,559 ps to spare at the slow corner, so the network keeps its
-register placement and `lat_back` is unchanged.
+stages per register and was the suspected critical path of msv_back. It
+meets 3 ns with 1,559 ps to spare at the slow corner, so the network keeps
+its register placement and `lat_back` is unchanged. The worst path of
+msv_cmd runs through the schedule calculator, which evaluates the five
+latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`).
 
-The worst path of msv_cmd runs through the schedule calculator, which
-evaluates the five latency functions in one cycle (`u_admit.u_calc.desc_s1` to
-`lat_s2`). It meets 3 ns with 663 ps to spare at the slow corner on the
-synthesized netlist.
-
-### Units with kept blocks
+### Units with kept blocks (earlier rounds)
 
 A unit whose lanes are too large to flatten is synthesized with `make synth
 UNIT=<unit> KEEP=1 ABC_AREA=1`. The blocks listed in `SYN_KEEP_<unit>` in
@@ -221,9 +296,9 @@ meets 3 ns if the slack of the rest's half plus the worst slack of the block
 is at least 2,400 ps. `sta.tcl` reports the worst path into and out of the
 kept blocks (`kept_to`, `kept_from`) for that check.
 
-The msv_hh and msv_gram figures are for commit d3792cb, and those of
-msv_ubuild and msv_back for commit c07e00c (neither unit changed in
-between). The lane, store, scalar chain and operator figures come from the
+These are the latest figures of msv_hh, msv_gram and msv_back, which were
+not run over abstracts in this round. The msv_hh and msv_gram figures are
+for commit d3792cb and the msv_back figure for commit c07e00c. The lane, store, scalar chain and operator figures come from the
 tables above, because those modules are unchanged since the commit they were
 measured on. Rest cells do not count the kept instances.
 
@@ -231,7 +306,6 @@ measured on. Rest cells do not count the kept instances.
 |---|---|---|---|---|---|---|---|---|
 | msv_hh | 32 × msv_hh_lane, msv_hh_store, msv_hh_scalar, 62 × msv_fp_add | 27,477 | 3,310 | 304,692 | 1921.2 | 12.6 | 2221.6 | 22.1 |
 | msv_gram | 64 × msv_gram_lane, 2 × msv_fp_i2f | 63,819 | 7,941 | 139,385 | 2046.1 | 11.1 | 2382.0 | 20.0 |
-| msv_ubuild | 62 × msv_fp_add, 8 × msv_fp_mul, 32 × msv_fp_cmac, 64 × msv_fp_i2f, 8 × msv_fp_f2i16 | 64,447 | 25,438 | 146,244 | 1735.8 | -20.0 | 2229.6 | -20.0 |
 | msv_back | 32 × msv_back_lane, msv_back_sort, msv_back_store, 62 × msv_fp_add, 67 × msv_fp_mul, msv_fp_recip, msv_fp_sqrt | 33,720 | 3,978 | 297,325 | 2004.1 | 11.1 | 2268.4 | 20.0 |
 
 Slack is that of the rest, in ps. The unit areas add the operators at their
@@ -240,9 +314,8 @@ again with the area script. The msv_hh and msv_gram runs reached their
 20-minute and 5-minute limits in the extra path reports, after the four
 corner reports, so `slack.py` wrote no results line and the slack figures
 are read from `sta.log`. `sta.tcl` now reports the named paths before the
-slow `kept_from` and `kept_to` reports. The msv_ubuild run finished every
-report, and so did the msv_back run, which had been stopped before any report
-at a 5-minute limit before.
+slow `kept_from` and `kept_to` reports. The msv_back run finished every
+report.
 
 The rest of msv_hh is the reflector blocks, the selects of the lane outputs
 and the lane tree without its adders, about 1 % of the unit, and its 32
@@ -266,11 +339,7 @@ another is not covered by this bound. The msv_gram run reached its time
 limit in the `kept_to` report, after the `kept_from` one (2,379 ps at the
 slow corner).
 
-The worst path of the msv_ubuild rest runs from the output of a scaling
-multiplier into the shift table of the pack stage (1,736 ps at the slow
-corner), and its worst path into a kept block from a V RAM into a complex
-multiply-add (2,235 ps). Both plus the slowest operator, the complex
-multiply-add at 817 ps, are above 2,400 ps. The worst path of the msv_back
+The worst path of the msv_back
 rest runs from the job size to the pass span register (2,004 ps at the slow
 corner), and with its slowest kept block, the square root at 992 ps, it is
 above 2,400 ps. Its worst path into a kept block runs from the column
@@ -280,194 +349,119 @@ kept block is the sort network's index into the same address
 block through the rest into another, which the bound does not cover. It has
 282 ps of logic in the rest.
 
-### D&C engine
+## D&C engine
 
-msv_dc_engine is synthesized with its 32 solver lanes, 32 merge lanes and 32
-lane operator sets kept (`make synth UNIT=msv_dc_engine KEEP=1 ABC_AREA=1`),
-and each of the three lane blocks on its own with `make synth UNIT=<lane>
-SYN_STAGE=synth ABC_AREA=1` (rows in the table of units above). The lanes
-hold no FP operator of their own. Each forms the operator requests of its
-unit from its registered decode and the cross-lane buses, and
-msv_dc_lane_ops selects between the two units' requests into its six
-adders, three multipliers, divider and square root. The msv_dc_engine
-row below is one engine, and msv_dc holds two. Figures for commit c07e00c.
+The lanes hold no FP operator of their own. Each forms the operator
+requests of its unit from its registered decode and the cross-lane buses,
+and msv_dc_lane_ops selects between the two units' requests into its six
+adders, three multipliers, divider and square root. The lanes decode their
+requests one cycle ahead from the sequencer's `ahead` output, so the
+control word reaches no operator request within its cycle, and
+`msv_dc_decode_chk` checks every registered field against the value formed
+from the current state. The requests themselves are not registered before
+the operator set, so a path from a cross-lane bus through a lane's request
+select into an operator's first stage must fit in one cycle.
 
-| Unit | Kept blocks | Rest cells | Rest area | Unit area | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|---|
-| msv_dc_engine | 32 × msv_dcsec_lane, 32 × msv_dcvec_lane, 32 × msv_dc_lane_ops | 135,650 | 17,578 | 510,122 | stopped | stopped | stopped | stopped |
+`make synth-join UNIT=msv_dc_slice` joins the three lane netlists as one
+lane slice of the engine is wired (`msv_dc_slice.v`) and times them as one
+flattened netlist. The lane index is a port of the lane runs and of the
+slice with the usual 300 ps input delay, although the engine ties it to a
+constant. On the RTL of commit 2144960 the slice meets 3 ns at both corners:
 
-The rest is the sequencer, the output bank with its 16 `fakeregfile_128x64`
-macros (4,400 µm²), the row permutation onto the output bank and the
-cross-lane wiring. Counted the same way as msv_hh, one engine has about 4.7
-million cells, of which the 32 merge lanes are half. The timing step of the
-engine run was stopped after 83 minutes (99 minutes of processor time, 2.9 GB)
-still in the pre-placement buffering (`repair_design`), before any report.
-The cut netlist has 642,455 port bits, most of them lane pins, and every
-cross-lane output fans out to 32 or 64 lane instances, so buffering takes far longer
-than the size of the rest suggests. Only the area of the engine is known,
-and the rest's own paths (sequencer, output bank, row permutation) have no
-timing figure.
+| Slice | Cells | Area | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|
+| msv_dc_slice | 156,676 | 16,522 | 62.5 | 30.6 | 1431.7 | 22.2 |
 
-The lanes decode their requests one cycle ahead, so the control word
-(`ctrl`) reaches no operator request within its cycle. msv_dc_seq gives the
-state of its next cycle on an `ahead` output. From it msv_dc_geom_ahead
-registers the lane geometry, the block base and the lane's offset in the
-block included, and `msv_dcsec_decode` and `msv_dcvec_decode` register every
-step compare of the request selects and the bus index of each streamed
-operand. The merge lane's decode also registers which lanes hold the two
-halves of its close-pole group at the coming tree step, so its pair select
-is the live flags masked by that register, a priority pick and a one-hot
-operand select. No cycle of the schedule moves, and `msv_dc_decode_chk`
-checks every registered field against the value formed from the current
-state.
-
-The requests are still not registered before the operator set, so the
-two-halves rule above does not settle them. `make synth-join
-UNIT=msv_dc_slice` joins the three lane netlists as one lane slice of the
-engine is wired (`msv_dc_slice.v`) and times them as one netlist. ABC
-stopped with a segmentation fault on msv_dcvec_lane with the area script, so
-that lane is synthesized with the speed script (`make synth UNIT=msv_dcvec_lane
-SYN_STAGE=synth`) and the other two with the area script. The lane index is
-a port of the lane runs and of the slice with the usual 300 ps input delay,
-although the engine ties it to a constant.
-
-On these lanes (commit 6dbacb8) the slice misses 3 ns at the slow corner by
-24.7 ps (`make synth-join UNIT=msv_dc_slice`, +1,407.1 ps at the fast
-corner, hold +30.6 ps and +20.2 ps). msv_dcsec_lane (25,457 cells,
-+1,431.2 ps WC alone) and msv_dc_lane_ops (43,371 cells, +878.6 ps WC alone)
-were synthesized with the area script and the merge lane with the speed
-script. The worst path starts at a live flag (`live[19]`), runs through the
-merge lane's pair window mask, priority pick and one-hot pole select (about
-980 ps, of which about 300 ps are the buffers of the pick's fan-out to 64
-operand bits) and ends in the first stage of the shared adder 2
-(`u_ops.u_ops.g_add[2].u_add.stage_s1[20]`). The join was stopped before
-its per-group reports, so the named paths of the slice have no figure. On
-its own the merge lane has 80,639 cells, 8,284 µm² and 3 macros and meets
-with 1,414.1 ps at the slow corner and 1,935.2 ps at the fast one, against
-1,176.6 ps and 1,825.3 ps at commit bcdf15e. No request depends on `ctrl`
-within the cycle any more. Its selects measured as named paths, in ps:
-
-| Merge lane paths | WC setup | BC setup |
+| Slice paths | WC setup | BC setup |
 |---|---|---|
-| from `pole` | 1892.9 | 2168.2 |
-| from `weight_z` | 1755.3 | 2110.4 |
-| from `root_tau` | 2037.4 | 2227.5 |
-| from `root_org` | 2035.4 | 2226.7 |
-| from `zh` | 2139.6 | 2276.0 |
-| from `q_rd_data` | 2064.3 | 2244.1 |
+| from `ctrl` | 1575.1 | 2143.0 |
+| from `ahead` | 1672.2 | 2204.6 |
+| from `pole` | 404.5 | 1611.1 |
+| from `weight` | 485.2 | 1651.2 |
 
-The slice figures before were -163.1 ps from `ctrl` and -194.3 ps from
-`lane` at commit bcdf15e, on which only the solver lane decoded ahead, and
--559 ps at commit c07e00c, with no decode registered. Neither of the first
-two paths exists now, because the group window, the base and the offset
-come from registers. The remaining 25 ps would go with a copy of the pair
-pick per operand or a register in part of the select. The path from
-msv_dc_seq into the decode registers is timed only from the 300 ps budget
-on `ahead`.
+The worst path now starts at a live flag (`live[1]`), runs through the
+solver lane's request select and ends in the first stage of the solver's
+adder 0 (`u_ops.u_ops.g_add[0].u_add.stage_s1[19]`). The run was stopped
+after the path reports above, so the paths from `live`, `q_rd_data` and
+`lane` have no figure of their own, and `slack.py` wrote no results line.
+The same slice timed with the three lanes' abstracts in place of their
+netlists gave +66.7 ps at the slow corner on the same path, 4 ps more than
+the flattened netlist.
 
-### Whole design
+Before, the slice missed by 24.7 ps (commit 6dbacb8), on a path from a live
+flag through the merge lane's close-pole pair pick, whose one-hot select
+and its fan-out buffers to 64 operand bits took about 980 ps, into the
+shared adder 2. The merge lane now picks the pair through a tree of 2:1
+selects (`msv_dcvec_select`). For the left member a node takes its upper
+child's pick when the upper child holds a live lane of the left half, and
+otherwise the lower child's, and the right member mirrors this, so each
+level waits only for the OR of its own live flags. No cycle of the schedule moved. The checker
+`msv_dcvec_lane_chk` compares the picked pair, its poles and its weights
+with the last and first live positions of the tree group formed from the
+current state, and `make dc-test-k8-*` and `make dc-test-default-*` pass
+with it. Earlier rounds missed by 559 ps with no decode registered
+(commit c07e00c) and by 163.1 ps with only the solver's decode registered
+(commit bcdf15e).
 
-The whole design is synthesized at K_MAX 8 with the blocks of
-`SYN_KEEP_msv_top` kept, the lanes, stores, scalar chain, D&C lane blocks and
-FP operators:
+msv_dc_engine is timed over the abstracts of its 32 solver lanes, 32 merge
+lanes and 32 lane operator sets (`make synth-abstract UNIT=msv_dc_engine
+ABSTRACTS=1 ABC_AREA=1 SYN_HIER_CORNERS=WC`, RTL of commit 2144960). Its
+rest is the sequencer, the output bank with its 16 `fakeregfile_128x64`
+macros, the row permutation onto the output bank and the cross-lane wiring.
+Yosys took about 7 minutes for it with the lanes as black boxes, and each
+timing session about 5 minutes. The figures count the whole engine, lanes
+included, and msv_dc holds two engines.
 
-    make synth UNIT=msv_top BUILD=k8 KEEP=1 ABC_AREA=1 SYN_KEPT_PATHS=0 SYN_KEPT_INPUTS=0 NUM_CORES=1
-
-The kept instances are 8 × msv_hh_lane, msv_hh_store, msv_hh_scalar,
-16 × msv_gram_lane, 8 × msv_back_lane, msv_back_sort, msv_back_store,
-16 each of msv_dcsec_lane, msv_dcvec_lane and msv_dc_lane_ops (two engines
-of eight lanes), and 42 × msv_fp_add, 27 × msv_fp_mul, 8 × msv_fp_cmac,
-msv_fp_recip, msv_fp_sqrt, 18 × msv_fp_i2f and 8 × msv_fp_f2i16 outside
-them. Figures for commit 9b2ec27. Slack in ps, area in µm² including the
-macros of the rest. The rest cells do not count the 189 kept instances,
-which the results line of `slack.py` includes (516,271).
-
-| Unit | Rest cells | Rest area | Macros in the rest | WC setup | WC hold | BC setup | BC hold |
+| Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|---|
-| msv_top, K_MAX 8 | 516,082 | 91,740 | 54 | 626.5 | 12.6 | 1811.0 | 12.1 |
+| msv_dc_engine | 5,149,689 | 546,332 | 112 | -346.2 | -20.0 | not run | not run |
 
-The macros of the rest are 8 × `fakeram7_64x256` (msv_chbuf),
-18 × `fakeregfile_128x64`, 16 × `fakeregfile_64x64` and
-12 × `fakeregfile_32x46`. The kept blocks have not been synthesized at
-K_MAX 8, because the cut netlist does not need them, so the area of the whole
-design is not given.
+The engine misses 3 ns at the slow corner. The worst path starts at the
+live flag of merge lane 7 (`u_dcvec.g_lane[7].u_lane/lane_live`, 904 ps
+from the clock in the lane's abstract at the load of the live bus), runs
+through the close-pole pair select of merge lane 0 (703 ps) and ends in the
+request inputs of lane 0's operator set, whose abstract needs 1,739 ps of
+setup. The live flag of one lane feeds the selects of all 64 lanes in the
+same cycle. The pre-placement buffering inserted 19,672 buffers in the
+engine but none on that net, also with a design-wide transition limit of
+320 ps in a second run, so the 904 ps are the lane's output driver
+extrapolated to the whole bus. The slice run
+above assumed the 300 ps port budget for the same flag. Either a buffer tree
+on the cross-lane nets, which the flow builds only after placement, or a
+copy of the live flop per group of lanes would shorten this path. Neither
+was tried in this round, so the engine figure stands as a miss.
 
-The worst setup path at the slow corner is the schedule calculator of
-msv_cmd again (`u_cmd.u_admit.u_calc.desc_s1[41]` to `lat_s2[182]`), as in
-the msv_cmd row above. At the fast corner it runs from the `timebase` input
-port to `u_cmd.u_fetch.fetch_admit_head`. The worst hold paths are
-`timebase[0]` to `u_cmd.u_jobs.u_exports.timebase_history_q[0]` at the slow
-corner and `u_ubuild.u_pack.beat[0]` into the address of a column buffer
-macro of the pack stage at the fast one. The top level has its own reset
-synchronizer, whose output is timed, so every report also holds a recovery
-or removal path from `u_reset_sync.sync_q[1]` (at least 2,753 ps of
-recovery and 83.8 ps of removal slack). `slack.py` takes the worse of the two
-path groups.
+The worst hold path at the slow corner runs from the `back_rd_valid` input
+port straight into an output bank macro pin (-20.0 ps, section Constraints
+and timing). The fast corner was not run, because the fast-corner abstracts
+of the merge lane and the lane operator set were written in a session with
+both corners loaded, in which `write_timing_model` takes the slow corner's
+internal delays for the fast corner's arcs. The rule now writes each corner
+in a session of its own, and only the solver lane's fast-corner abstract
+has been written that way so far. msv_dc and msv_top were not run over the
+engine's abstract.
 
-`SYN_KEPT_INPUTS=0` removes the input delays from the kept blocks' outputs,
-so no path that starts in a kept block is timed, and `SYN_KEPT_PATHS=0`
-leaves out the reports into and out of the kept blocks. Paths from the rest
-into a kept block are timed as before. With the usual constraints on all
-160,772 port bits of the cut netlist, the timing step was stopped at its
-90-minute limit (1 h 33 min of wall time, 2.6 GB) still inside the first
-timing update of `repair_design`. A run without the buffering was stuck in
-its first report in the same way after 20 minutes. Samples of both processes
-showed OpenSTA seeding the input delay arrivals (`Search::inputDelayTag`),
-which is why the kept outputs were left unconstrained. The engine run above
-probably stopped for the same reason.
+## Whole design
 
-Run times and memory, from `/usr/bin/time -v` and the flow's own log:
+msv_top has not been timed over abstracts yet. In this round the operator
+level, the three D&C lane blocks, msv_dma, msv_ubuild and msv_dc_engine
+were run (tables above). msv_hh_lane, msv_hh_scalar, msv_hh_store,
+msv_back_lane, msv_back_sort, msv_back_store, msv_gram_lane, msv_regs,
+msv_reflstore, msv_chbuf and msv_cmd still need their abstracts, then
+msv_gram, msv_hh, msv_back and msv_dc, before `make synth-hier` reaches
+msv_top. The whole default build therefore has no timing figure, and its
+area and macro count are not measured as one design. Added from the tables
+above, two engines, msv_hh, msv_gram and msv_back at their kept-block
+areas, the other units and the U export buffer come to 2,097,325 µm² and
+608 macros. The sum leaves out the Gram and S/V export buffers, the T
+buffers of msv_dc and the glue logic of msv_top and msv_dc.
 
-| Step | Wall time | Peak memory |
-|---|---|---|
-| Yosys with kept blocks (ABC 871 s of it) | 23 min 36 s | 6.8 GB |
-| `cut.tcl` | 2 min 24 s | 4.8 GB |
-| `sta.tcl`, kept outputs unconstrained | 9 min 37 s | 3.6 GB |
-| `sta.tcl`, usual constraints | stopped at 90 min | 2.6 GB |
-
-The OpenROAD steps run one thread each (`NUM_CORES=1`), because the flow
-otherwise starts as many threads as the machine has cores.
-
-The flattened design stalled in resource sharing before (see below). The
-flow has no variable of its own for that pass, but its synthesis script
-(`scripts/synth.tcl` of the flow) hands `SYNTH_ARGS` to the Yosys `synth`
-command (`synth -flatten -run :fine`), which skips the `share` pass when
-given `-noshare`. `config.mk` sets `SYNTH_ARGS` to `-noabc` and adds
-`-noshare` when the run is made with `SHARE=0`. Without sharing, two
-arithmetic operators that are never used in the same cycle are not merged,
-so the netlist can only grow.
-
-`make synth-top SHARE=0 SYN_LOCK_SYNTH="flock /tmp/msv-big.lock"` (K_MAX 8,
-flattened, area script) went past the point where the run with sharing had
-stalled, through the rest of the coarse passes, the memory mapping and the
-technology mapping (`techmap`). It was stopped by hand after 41 minutes, with
-Yosys at a peak of 12.2 GB in the `opt` pass after the technology mapping and
-before ABC, so it did not reach its 90-minute limit and gave no netlist. The
-flattened msv_gram alone needed 13.3 GB in ABC (below), so the flattened
-design will need more memory than the 23 GB machine it was run on can spare
-for one job.
-
-### Not synthesized
-
-msv_dc_engine has not been synthesized flattened at any build. The default
-build was stopped after 21 minutes with Yosys at 5.2 GB and still in the
-coarse passes (FSM extraction), and the K_MAX 8 build (`make synth
-UNIT=msv_dc_engine BUILD=k8 SYN_STAGE=synth ABC_AREA=1`) after 16 minutes at
-1.4 GB in the SAT-based resource sharing pass, both on RTL before the lane
-operators were shared. It was not tried again, because the kept-block run
-above measures the same logic.
-
-The flattened design has not been synthesized at any build. `make
-synth-top` with resource sharing was stopped at a 70-minute limit with Yosys
-still in `share` (3.3 GB), and with `SHARE=0` by hand after 41 minutes at
-12.2 GB before ABC (section Whole design). The kept blocks of msv_top have
-not been synthesized at K_MAX 8, and no path in the whole design that starts
-at a kept block has been timed, because that timing step was stopped at its
-90-minute limit.
-
-The flattened run of msv_gram (about 1.2 million cells) ended after 98
-minutes when ABC was killed (status 9) at a peak of 13.3 GB, which is why it
-is listed with kept blocks above.
+Every hold figure below msv_top that passes through an abstract is not a
+hold sign-off. An abstract holds one delay per arc, which OpenSTA uses for
+setup and hold alike, so a hold check through it is not exact, and the
+macro input pins need the hold
+repair after clock tree synthesis in any case (section Constraints and
+timing).
 
 ## Layout
 
