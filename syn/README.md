@@ -232,9 +232,8 @@ the fast one, and the target is positive setup slack at both corners at
 `make synth-abstract` (the block level of `make synth-hier`) on the RTL of
 commit 2144960. The other rows are from `make synth UNIT=<unit>
 SYN_STAGE=synth ABC_AREA=1` on the commit in the last column. The RTL of
-those rows has not changed since, except that of msv_cmd (write tracker
-shares, export abort mask) and msv_hh_store (read enables), which were not
-run again in this round. msv_dcvec_lane and msv_hh_store are mapped with
+those rows has not changed since, except that of msv_hh_store (read
+enables), which was not run again in this round. msv_dcvec_lane and msv_hh_store are mapped with
 the speed ABC script, the rest with the area script.
 
 | Block or unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Commit |
@@ -242,6 +241,7 @@ the speed ABC script, the rest with the area script.
 | msv_dcsec_lane (32 per engine) | 25,457 | 2,663 | 0 | 1431.2 | 12.6 | 1934.7 | 22.1 | 2144960 |
 | msv_dcvec_lane (32 per engine) | 87,842 | 8,913 | 3 | 1575.2 | 30.6 | 2013.7 | 20.7 | 2144960 |
 | msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 | 2144960 |
+| msv_cmd | 133,047 | 17,570 | 0 | 660.7 | 12.6 | 1616.7 | 22.1 | 2144960 |
 | msv_dma | 64,915 | 9,146 | 0 | 1251.9 | 28.5 | 2004.6 | 27.7 | 2144960 |
 | msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | 2144960 |
 | msv_hh_lane (32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 | 7fc9d0b |
@@ -254,7 +254,6 @@ the speed ABC script, the rest with the area script.
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 | 7fc9d0b |
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 | 7fc9d0b |
 | msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 | 7fc9d0b |
-| msv_cmd | 160,521 | 20,147 | 0 | 629.6 | 12.6 | 1602.8 | 22.1 | afa5bc1 |
 | msv_hh_store | 82,464 | 19,843 | 128 | 1951.5 | -20.0 | 2317.5 | -20.0 | 7fc9d0b |
 
 Every block and unit in the table meets 3 ns at both corners on its own.
@@ -275,7 +274,9 @@ stages per register and was the suspected critical path of msv_back. It
 meets 3 ns with 1,559 ps to spare at the slow corner, so the network keeps
 its register placement and `lat_back` is unchanged. The worst path of
 msv_cmd runs through the schedule calculator, which evaluates the five
-latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`).
+latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`). It
+has 27,474 cells fewer than at commit afa5bc1 (160,521), which was not
+looked into.
 
 ### Units with kept blocks (earlier rounds)
 
@@ -444,15 +445,15 @@ engine's abstract.
 ## Whole design
 
 msv_top has not been timed over abstracts yet. In this round the operator
-level, the three D&C lane blocks, msv_dma, msv_ubuild and msv_dc_engine
-were run (tables above). msv_hh_lane, msv_hh_scalar, msv_hh_store,
+level, the three D&C lane blocks, msv_cmd, msv_dma, msv_ubuild and
+msv_dc_engine were run (tables above). msv_hh_lane, msv_hh_scalar, msv_hh_store,
 msv_back_lane, msv_back_sort, msv_back_store, msv_gram_lane, msv_regs,
-msv_reflstore, msv_chbuf and msv_cmd still need their abstracts, then
+msv_reflstore and msv_chbuf still need their abstracts, then
 msv_gram, msv_hh, msv_back and msv_dc, before `make synth-hier` reaches
 msv_top. The whole default build therefore has no timing figure, and its
 area and macro count are not measured as one design. Added from the tables
 above, two engines, msv_hh, msv_gram and msv_back at their kept-block
-areas, the other units and the U export buffer come to 2,097,325 µm² and
+areas, the other units and the U export buffer come to 2,094,748 µm² and
 608 macros. The sum leaves out the Gram and S/V export buffers, the T
 buffers of msv_dc and the glue logic of msv_top and msv_dc.
 
