@@ -232,8 +232,7 @@ the fast one, and the target is positive setup slack at both corners at
 `make synth-abstract` (the block level of `make synth-hier`) on the RTL of
 commit 2144960. The other rows are from `make synth UNIT=<unit>
 SYN_STAGE=synth ABC_AREA=1` on the commit in the last column. The RTL of
-those rows has not changed since, except that of msv_hh_store (read
-enables), which was not run again in this round. msv_dcvec_lane and msv_hh_store are mapped with
+those rows has not changed since. msv_dcvec_lane and msv_hh_store are mapped with
 the speed ABC script, the rest with the area script.
 
 | Block or unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Commit |
@@ -244,6 +243,7 @@ the speed ABC script, the rest with the area script.
 | msv_cmd | 133,047 | 17,570 | 0 | 660.7 | 12.6 | 1616.7 | 22.1 | 2144960 |
 | msv_dma | 64,915 | 9,146 | 0 | 1251.9 | 28.5 | 2004.6 | 27.7 | 2144960 |
 | msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | 2144960 |
+| msv_hh_store | 81,978 | 19,977 | 128 | 1973.8 | -20.0 | 2321.3 | -20.0 | 2144960 |
 | msv_hh_lane (32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 | 7fc9d0b |
 | msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 11.1 | 1878.8 | 20.0 | 7fc9d0b |
 | msv_back_lane (32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 | 7fc9d0b |
@@ -254,7 +254,6 @@ the speed ABC script, the rest with the area script.
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 | 7fc9d0b |
 | msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 | 7fc9d0b |
 | msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 | 7fc9d0b |
-| msv_hh_store | 82,464 | 19,843 | 128 | 1951.5 | -20.0 | 2317.5 | -20.0 | 7fc9d0b |
 
 Every block and unit in the table meets 3 ns at both corners on its own.
 msv_ubuild is timed over the abstracts of its 174 FP operators (`make
@@ -446,9 +445,10 @@ engine's abstract.
 
 msv_top has not been timed over abstracts yet. In this round the operator
 level, the three D&C lane blocks, msv_cmd, msv_dma, msv_ubuild and
-msv_dc_engine were run (tables above). msv_hh_lane, msv_hh_scalar, msv_hh_store,
-msv_back_lane, msv_back_sort, msv_back_store, msv_gram_lane, msv_regs,
-msv_reflstore and msv_chbuf still need their abstracts, then
+msv_dc_engine were run (tables above), and msv_hh_store has its
+abstract. msv_hh_lane, msv_hh_scalar, msv_back_lane, msv_back_sort,
+msv_back_store, msv_gram_lane, msv_regs, msv_reflstore and msv_chbuf still
+need their abstracts, then
 msv_gram, msv_hh, msv_back and msv_dc, before `make synth-hier` reaches
 msv_top. The whole default build therefore has no timing figure, and its
 area and macro count are not measured as one design. Added from the tables
@@ -460,8 +460,7 @@ buffers of msv_dc and the glue logic of msv_top and msv_dc.
 Every hold figure below msv_top that passes through an abstract is not a
 hold sign-off. An abstract holds one delay per arc, which OpenSTA uses for
 setup and hold alike, so a hold check through it is not exact, and the
-macro input pins need the hold
-repair after clock tree synthesis in any case (section Constraints and
+macro input pins need the hold repair after clock tree synthesis in any case (section Constraints and
 timing).
 
 ## Layout
