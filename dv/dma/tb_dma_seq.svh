@@ -638,11 +638,12 @@ task automatic test_overrun(msv_export_e kind, bit int16, stall_e stall, bit han
 endtask
 
 // The next export of a bank whose stopped export still has five bursts outstanding, with write
-// responses 700 cycles after the stopped export's bursts and 10 cycles after the new one's. The
-// stopped export gives its bank's share back at the abort, so the new export issues its first
-// five bursts while all five old ones wait for their responses, and it completes by its own
-// reservation end with WRITE_ALLOW 1,000 (interface specification, sections Exports and
-// Concurrent events).
+// responses 700 cycles plus the refill time of the bank after the stopped export's bursts, and
+// 10 cycles after the new one's. The stopped export gives its bank's share back at the abort,
+// so the new export issues its first five bursts while all five old ones wait for their
+// responses, and it completes by its own reservation end with a WRITE_ALLOW 300 cycles above
+// the old latency (interface specification, sections Exports and Concurrent events). The
+// refill writes one word a cycle, so on the larger builds the old responses must outlast it.
 bit stop_watch = 0;
 addr_t stop_watch_old = 0;
 addr_t stop_watch_new = 0;
@@ -689,15 +690,17 @@ task automatic test_stopped_share(msv_export_e kind);
   int unsigned waited;
   int unsigned n;
   int unsigned allow;
+  int unsigned old_latency;
   longint unsigned request;
   longint unsigned reservation_end;
   string what;
   what = $sformatf("stopped export %0d, next export of its bank", kind);
+  old_latency = 700 + xbuf_words(kind);
   clear_written();
   exp_rsps.delete();
   mem_config(100, 100, 2, 8);
-  u_mem.b_lat_min = 700;
-  u_mem.b_lat_max = 700;
+  u_mem.b_lat_min = old_latency;
+  u_mem.b_lat_max = old_latency;
   bank = 1'($urandom_range(1));
   share = int'(export_bank(kind, bank));
   fill_xbuf(int'(kind), bank, xbuf_words(kind));
@@ -729,7 +732,7 @@ task automatic test_stopped_share(msv_export_e kind);
   u_mem.b_lat_min = 10;
   u_mem.b_lat_max = 10;
   n = spec_bursts(next);
-  allow = 1000;
+  allow = old_latency + 300;
   put_required = 1;
   expect_export(next);
   put_required = 0;
