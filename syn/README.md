@@ -228,7 +228,7 @@ into a multiplier, because each operand feeds two multipliers.
 
 Slack is in ps and area in µm² including macros. WC is the slow corner and BC
 the fast one, and the target is positive setup slack at both corners at
-3,000 ps. Rows measured in this round come from `make synth-netlist` and
+3,000 ps. Rows of commit 2144960 come from `make synth-netlist` and
 `make synth-abstract` (the block level of `make synth-hier`) on the RTL of
 commit 2144960. The other rows are from `make synth UNIT=<unit>
 SYN_STAGE=synth ABC_AREA=1` on the commit in the last column. The RTL of
@@ -277,7 +277,7 @@ latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`). It
 has 27,474 cells fewer than at commit afa5bc1 (160,521), which was not
 looked into.
 
-### Units with kept blocks (earlier rounds)
+### Units with kept blocks (older commits)
 
 A unit whose lanes are too large to flatten is synthesized with `make synth
 UNIT=<unit> KEEP=1 ABC_AREA=1`. The blocks listed in `SYN_KEEP_<unit>` in
@@ -297,7 +297,7 @@ is at least 2,400 ps. `sta.tcl` reports the worst path into and out of the
 kept blocks (`kept_to`, `kept_from`) for that check.
 
 These are the latest figures of msv_hh, msv_gram and msv_back, which were
-not run over abstracts in this round. The msv_hh and msv_gram figures are
+not run over abstracts yet. The msv_hh and msv_gram figures are
 for commit d3792cb and the msv_back figure for commit c07e00c. The lane, store, scalar chain and operator figures come from the
 tables above, because those modules are unchanged since the commit they were
 measured on. Rest cells do not count the kept instances.
@@ -399,7 +399,7 @@ level waits only for the OR of its own live flags. No cycle of the schedule move
 `msv_dcvec_lane_chk` compares the picked pair, its poles and its weights
 with the last and first live positions of the tree group formed from the
 current state, and `make dc-test-k8-*` and `make dc-test-default-*` pass
-with it. Earlier rounds missed by 559 ps with no decode registered
+with it. Earlier versions missed by 559 ps with no decode registered
 (commit c07e00c) and by 163.1 ps with only the solver's decode registered
 (commit bcdf15e).
 
@@ -429,7 +429,7 @@ extrapolated to the whole bus. The slice run
 above assumed the 300 ps port budget for the same flag. Either a buffer tree
 on the cross-lane nets, which the flow builds only after placement, or a
 copy of the live flop per group of lanes would shorten this path. Neither
-was tried in this round, so the engine figure stands as a miss.
+was tried, so the engine figure stands as a miss.
 
 The worst hold path at the slow corner runs from the `back_rd_valid` input
 port straight into an output bank macro pin (-20.0 ps, section Constraints
@@ -443,7 +443,7 @@ engine's abstract.
 
 ## Whole design
 
-msv_top has not been timed over abstracts yet. In this round the operator
+msv_top has not been timed over abstracts yet. At commit 2144960 the operator
 level, the three D&C lane blocks, msv_cmd, msv_dma, msv_ubuild and
 msv_dc_engine were run (tables above), and msv_hh_store has its
 abstract. msv_hh_lane, msv_hh_scalar, msv_back_lane, msv_back_sort,
@@ -648,7 +648,7 @@ were synthesized at the default build. The msv_cmd run put a K_MAX 32 netlist
 into the K_MAX 8 testbench, so its failure (channel reads at no valid address
 from cycle 41, then a job with K = 0 at the Gram checker) says nothing about
 the netlist and is not counted. It must be run again with a K_MAX 8 netlist.
-The top-level tests of the other units were not run in this session. A
+The top-level tests of the other units have not been run. A
 testbench build with one unit's netlist took 15 to 20 minutes on the shared
 machine, and about 50 minutes with the 133,047 cells of msv_cmd. The
 first build with the adder netlist inlined in every one of its instances ran
