@@ -240,7 +240,7 @@ the speed ABC script, the rest with the area script.
 | msv_dcsec_lane (32 per engine) | 25,457 | 2,663 | 0 | 1431.2 | 12.6 | 1934.7 | 22.1 | 2144960 |
 | msv_dcvec_lane (32 per engine) | 87,842 | 8,913 | 3 | 1575.2 | 30.6 | 2013.7 | 20.7 | 2144960 |
 | msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 | 2144960 |
-| msv_cmd | 133,047 | 17,570 | 0 | 660.7 | 12.6 | 1616.7 | 22.1 | 2144960 |
+| msv_cmd | 143,149 | 18,581 | 0 | 637.5 | 12.6 | 1627.8 | 22.1 | 32db3d6 |
 | msv_dma | 64,915 | 9,146 | 0 | 1251.9 | 28.5 | 2004.6 | 27.7 | 2144960 |
 | msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | 2144960 |
 | msv_hh_store | 81,978 | 19,977 | 128 | 1973.8 | -20.0 | 2321.3 | -20.0 | 2144960 |
@@ -273,9 +273,10 @@ stages per register and was the suspected critical path of msv_back. It
 meets 3 ns with 1,559 ps to spare at the slow corner, so the network keeps
 its register placement and `lat_back` is unchanged. The worst path of
 msv_cmd runs through the schedule calculator, which evaluates the five
-latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`). It
-has 27,474 cells fewer than at commit afa5bc1 (160,521), which was not
-looked into.
+latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`), also
+at commit 32db3d6, where the drain bound adds the allowance above 448 once
+per share of five bursts. It has 17,372 cells fewer than at commit afa5bc1
+(160,521), which was not looked into.
 
 ### Units with kept blocks (older commits)
 
