@@ -4,7 +4,7 @@ CMD_BUILD := build/cmd
 CMD_RTL := rtl/msv_pkg.sv rtl/msv_sched_pkg.sv $(shell cat rtl/ctrl/cmd_files.f)
 CMD_CHK := rtl/ctrl/msv_cmd_chk.sv rtl/ctrl/msv_cmd_order_chk.sv rtl/ctrl/msv_cmd_calc_chk.sv \
   rtl/ctrl/msv_regs_chk.sv
-CMD_TB := dv/cmd/tb_cmd.sv
+CMD_TB := dv/cmd/cmd_build.vlt dv/cmd/tb_cmd.sv
 # The testbench compiles to one large C++ file, which takes about ten minutes at -O2 and
 # one at -O0, while the run itself takes about a minute at -O0
 CMD_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
