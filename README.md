@@ -53,37 +53,51 @@ dominant columns.
 | `doc/` | specification (`interface.rst`, `pipeline.rst`, `numerics.rst`, `schedule.rst`, the stage listings `ops_*.rst`), design review, test plan, verification, known issues |
 | `syn/` | ASAP7 synthesis and timing flow, per unit or whole |
 | `sw/` | C register header |
-| `formal/` | SymbiYosys proofs of msv_cmd at K_MAX = 4 |
+| `formal/` | SymbiYosys proofs of msv_cmd at K_MAX = 4 and of the msv_gram and msv_back sequencers |
 
 ## Running
 
-The test command is `make test`, and `.ci/run` runs `make lint`, then `make
-elab` in the background beside `make test` and then `make mutants`, after
-installing ccache and the Python packages it needs, and prints the time of
-each. `make test` runs the unit tests and the `ci` tier of
-`dv/tb/regression.list`, `make test-full` runs the unit tests and both tiers,
-and `make tb-regress` runs every top-level line on every build. Every
-Verilator build compiles through ccache when it is on the path, with its
-cache in `build/ccache`.
+The test command is `make test`. `.ci/run` installs ccache and the other
+distribution packages it needs with apt-get where they are missing and NumPy
+and softfloatpy with pip, checks that every tool is on the path, and then runs
+`make test` in the foreground with three jobs beside it: `make elab` and then
+`make lint`, `make formal`, and `make mutants`, whose rows each start once
+their catching test has run. `make coverage` follows `make test`. The
+regression builds the testbenches of K_MAX 8, its RAM macro variant, K_MAX 16
+and M_MAX 32 with line coverage, and `make coverage` merges their data. Each
+step prints its time, and the last line is the `N passed, M failed` line of
+`make test`. `dv/regress.py` starts each test as soon as its own build is
+done, the longest first, within a memory limit. `make test` runs the `ci`
+entries of `dv/regress.list` and the `ci` tier of `dv/tb/regression.list`,
+`make test-full` runs both tiers of both lists, and `make tb-regress` runs
+every top-level line on every build. Every Verilator build compiles through
+ccache when it is on the path, with its cache in `build/ccache`.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
-read_slang, SymbiYosys, Verible, Python 3.11 with NumPy and gcc, and the
-Python package softfloatpy checks the FP operators. The float64 references of
-the accuracy harness are NumPy's LAPACK-backed `svd` and `eigh`, so SciPy is
-not needed.
+read_slang, SymbiYosys with Yices, Verible, Icarus Verilog 13 for the
+gate-level check, the OpenROAD flow scripts with ASAP7 for synthesis and
+layout, Python 3.11 with NumPy, and gcc. The Python package softfloatpy checks
+the FP operators. The float64 references of the accuracy harness are NumPy's
+LAPACK-backed `svd` and `eigh`, so SciPy is not needed.
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every tested build, Verible format check of `rtl/` |
-| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net |
+| `make elab` | slang and Yosys: no latch, loop, undriven or multiply driven net (K_MAX 8 and 16 flattened, K_MAX 32 builds module by module) |
 | `make test` | unit tests, model tests and the `ci` tier of the top-level regression |
-| `make test-full` | unit tests, model tests and both tiers of the top-level regression |
+| `make test-full` | both tiers of the unit and top-level lists |
+| `make coverage` | merges the coverage data of the instrumented runs of `make test COVERAGE=1` and checks 90% of lines and branches per unit and every test-plan cover point |
+| `make formal` | every SymbiYosys task: unbounded proofs of the msv_cmd job table, the schedule calculator and the msv_gram sequencer, bounded proofs of fetch and admission, cover tasks |
+| `make formal-open` | proofs still undecided within the time of CI, outside CI |
 | `make mutants` | the mutant table against its catching tests |
-| `make tb-build BUILD=<build>` | top-level testbench of one build (default, k8, k16, m32, m64) |
+| `make tb-build BUILD=<build>` | top-level testbench of one build (default, k8, k16, m32, m64, and each with the suffix `macro` for the RAM macro models) |
 | `make tb-run BUILD=<build> TEST=<name> SEED=<n>` | one top-level test |
 | `make schedule` | regenerates `doc/schedule_table.rst` |
-| `make synth UNIT=<module>` | ASAP7 synthesis and floorplan timing of one unit (`KEEP=1` keeps its lanes, stores and operators as separate blocks) |
+| `make synth UNIT=<module>` | ASAP7 synthesis and timing of one unit |
+| `make synth-abstract UNIT=<module>`, `make synth-hier` | synthesis of a block over the Liberty abstracts of its children, and the whole hierarchy (`syn/README.md`) |
+| `make pnr [UNIT=<module>]`, `make pnr-report` | the stock OpenROAD flow on ASAP7, block by block, and one line per block from its reports |
+| `make gate`, `make gate-unit UNIT=<module>` | gate-level check: reset from X in Icarus and one top-level test with the unit's netlist in place of its RTL |
 | `make tb-latency` | the latency count at the requirements' full channel counts, outside CI |
-| `make cmd-formal` | bounded proofs of msv_cmd |
+| `make cmd-formal` | the msv_cmd proofs of `make formal` alone |
 | `make dma-share` | write port turns, burst spans and export ends against the drain bound, over the write response latency, inside and beyond the bound's condition |
 | `make tb-lint` | Verible lint of the top-level testbench |
 
@@ -105,10 +119,12 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | Householder step of length i | about 90 + i cycles | 84 + i cycles | `make hh-test` |
 | Secular iteration at merge size L | about 50 + L cycles | L + 48 cycles, every level cycle-exact | `make dc-test-k8` |
 | FP operators at 3 ns, slow corner | positive slack | +817 ps (cmac) to +2,159 ps (f2i16), floorplan-level STA | `make synth-ops`, table in `syn/README.md` |
-| Units at 3 ns, both corners | positive setup slack | +630 ps (msv_cmd) to +2,315 ps (msv_chbuf) at the slow corner on the synthesized netlist, D&C lanes +809 to +916 ps each alone | `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, table in the synthesis README |
-| Units with lanes, stores and operators kept as blocks | positive setup slack | rest of msv_hh +1,921 ps, msv_gram +2,046 ps, msv_back +2,004 ps, msv_ubuild +1,736 ps at the slow corner; rest of msv_dc_engine not finished (area 510,122 µm² per engine) | `make synth UNIT=<unit> KEEP=1 ABC_AREA=1` |
-| D&C lane with its operator set | positive setup slack | whole slice -24.7 ps at the slow corner from a live flag through the merge lane's pair select (listed; -163 ps and -559 ps in earlier rounds) | `make synth-join UNIT=msv_dc_slice` |
-| Whole design | synthesized and timed | K_MAX 8 with lanes, stores and D&C lane blocks kept: rest 516,082 cells, 91,740 µm², 54 macros, +626.5 ps setup at the slow corner, +12.1 ps hold, paths out of the kept blocks not timed; flattened run not finished | `make synth UNIT=msv_top BUILD=k8 KEEP=1 ABC_AREA=1 SYN_KEPT_PATHS=0 SYN_KEPT_INPUTS=0`, `make synth-top SHARE=0` |
+| Blocks and units at 3 ns, both corners | positive setup slack | every block and unit on its own: +466 ps (msv_ubuild over its operator abstracts) to +2,315 ps (msv_chbuf) at the slow corner; msv_dma before its latest change | `make synth-abstract UNIT=<unit>`, `make synth UNIT=<unit> SYN_STAGE=synth ABC_AREA=1`, tables in `syn/README.md` |
+| D&C lane slice (solver lane, merge lane, operator set) | positive setup slack | +62.5 ps at the slow corner, +1,431.7 ps at the fast corner | `make synth-join UNIT=msv_dc_slice` |
+| D&C engine over its lane abstracts | positive setup slack | -346.2 ps at the slow corner (listed), fast corner not run | `make synth-abstract UNIT=msv_dc_engine ABSTRACTS=1 ABC_AREA=1 SYN_HIER_CORNERS=WC` |
+| Whole design | synthesized and timed | not timed through msv_top yet; units added up to about 2,094,748 µm² and 608 macros without the Gram and Σ/V export buffers, the T buffers and the glue | `make synth-hier` (not finished), sum in `syn/README.md` |
+| Layout at 3 ns, both corners | every net routed, no router violation, no negative setup or hold slack | 6 of the 35 blocks of the layout table laid out, all clean: worst slow-corner setup +376.2 ps (msv_fp_div), worst hold +3.4 ps (msv_fp_f2i16); the other 29 not run yet | `make pnr`, table in `syn/README.md` |
+| Gate-level reset from X | every control output known | 14 unit netlists at K_MAX 8 pass (msv_regs, msv_cmd, msv_dma, msv_chbuf, msv_reflstore, msv_dcsec_lane and the eight FP operators, payload outputs with a valid of their own excepted as listed in `dv/gate/data_ports.txt`), and the six routed operator netlists; msv_regs and msv_fp_add also pass `single` with their netlists in place of the RTL | `make gate-unit UNIT=<unit>` |
 | FP operators per D&C lane | one of a kind for each busy in the same cycle | 11 (18 before the sharing), 704 over both engines | counted from the RTL of `msv_dc_lane_ops` |
 
 The accuracy figures come from the C reference model, which the RTL matches
