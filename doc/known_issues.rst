@@ -59,7 +59,8 @@ Missed targets
        SYN_HIER_CORNERS=WC``
    * - CI time
      - about 30 minutes, well under 45
-     - CI_TIME_HERE
+     - 2,121 s (35 minutes) on this machine, the mutants last; 3,003 s
+       the run before
      - ``.ci/run``
 
 The D&C engine path starts at the live flag of lane 7, which drives all
@@ -72,7 +73,13 @@ would shorten it. Neither was tried. The lane slice alone now meets 3 ns
 the close-pole pair picked through a tree of 2:1 selects, because the
 slice assumes the usual 300 ps input delay on the live flags.
 
-CI_PARAGRAPH_HERE
+The last whole run of ``.ci/run`` (fresh clone of commit fe333c3, empty
+HOME) passed in 2,121 s with the machine to itself: test 1,463 s, formal
+209 s, elab 457 s and lint 463 s beside it, coverage 1 s after it, and the
+mutants 2,119 s (verification plan, section Time of a CI run). The
+mutants end last, because the eleven ``cmd`` rows take 61 to 536 s each.
+The run used 12,816 s of CPU, so a CI machine of two cores would need at
+least 107 minutes, close to the two-hour limit. That was not measured.
 
 The latency cap is met. The schedule gives 5,843 cycles at M=64, K=16,
 T=16, iters=10 (cap 6,000) and 10,810 at M=K=T=32 (cap 12,000), and the

@@ -1129,11 +1129,19 @@ CI.
        (seed 1, and seed 12 with resets and one ring), and seed 1 of
        ``corners``, ``u_int16`` and ``mixed_iters``
    * - K_MAX 8
-     - 22
+     - 32
      - four random draws, ``corners``, ``u_int16`` and ``mixed_iters``
        seed 1, the register, reset, parameter error, busy release and
        late input tests, ``overrun_u``, ``bus_error_rings``,
-       ``error_same_cycle``, the drain bound tests and ``export_padding``
+       ``error_same_cycle``, the drain bound tests, ``export_padding``,
+       the six control-plane tests (``overrun_cascade``,
+       ``write_allow_edges``, ``jump_wb_time``, ``inflight_jump``,
+       ``slot_wait``, ``request_order``), and ``single``, ``out_masks``,
+       ``rings`` and ``timebase_jump``, whose cover points the
+       instrumented builds would otherwise miss
+   * - K_MAX 8 with the RAM macro models (``k8macro``)
+     - 4
+     - two random draws, ``corners`` and ``u_int16`` seed 1
    * - K_MAX 16
      - 11
      - four random draws, ``corners`` and ``u_int16`` seed 1, and the
@@ -1595,151 +1603,51 @@ ran side by side, so they saw the same load.
 Time of a CI run
 ~~~~~~~~~~~~~~~~
 
-The last whole run of ``.ci/run`` before the changes above (fresh clone,
-empty HOME, commit e7f5477, the machine to itself) took 4,274 s: lint
-195 s, ``make test`` 2,663 s and ``make mutants`` 1,416 s one after the
-other, and elab 484 s beside them. ``make test`` had 129 entries and all
-passed, and ``make mutants`` killed 30 of 31 rows with M18 waived.
-
-A whole run with the changes has not been made. The figures below were
-measured one entry at a time on the shared machine, with no compiler
-cache unless the table says so (ccache was not installed at first, and
-``CCACHE_DISABLE=1`` was set for the testbench and unit-test builds) and
-two compile jobs, while other builds,
-simulations and layout runs kept the load average between 10 and 20 on
-eight cores. Wall-clock times were two to five times the CPU times, so
-the CPU times are the better guide to a run on a machine of its own.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Make target or entry
-     - Wall clock
-     - CPU (user + system)
-     - Peak memory
-   * - ``make tb-build BUILD=default``
-     - 345 s
-     - 569 s
-     - 0.92 GB
-   * - ``make tb-run BUILD=default``, 24 directed ``ci`` runs, three at a
-       time
-     - 7 to 471 s each
-     - 1.5 to 103 s each (``latency``), 777 s in all
-     -
-   * - ``make tb-run BUILD=default``, random seeds 1, 11 and 12
-     - 582 to 963 s
-     - 174 s, 193 s and 113 s
-     -
-   * - ``make tb-run BUILD=default``, the four ``ci`` runs moved to
-       ``full`` (``single`` 2, reset, busy release, late input)
-     -
-     - 69 s in all
-     -
-   * - ``dc-build-k8`` (``make build/dc/k8/Vtb_dc``)
-     - 310 s
-     - 279 s
-     -
-   * - ``dc-k8-sizes``, ``dc-k8-every-size``
-     - 4 s, 1 s
-     - 3 s, 1 s
-     -
-   * - ``fpu``, ``back-k8``, ``dma-k8``, ``hh-k8``
-     - 110 s, 62 s, 99 s, 144 s
-     - 92 s, 54 s, 83 s, 127 s
-     -
-   * - ``chan-ubuild``
-     - 619 s
-     - 585 s
-     -
-   * - ``cmd``
-     - 623 s
-     - 602 s
-     -
-   * - ``back-k32``, ``dma-default``, ``hh-k32``
-     - 251 s, 189 s, 227 s
-     - 228 s, 174 s, 262 s
-     -
-   * - ``make elab-default``, ``elab-m32``, ``elab-m64``
-     - 65 to 86 s
-     - 24 to 25 s
-     - 0.25 GB
-   * - ``make elab-k8``
-     - 392 s
-     - 99 s
-     - 2.4 GB
-   * - ``make elab-k16``
-     - 890 s
-     - 215 s
-     - 5.0 GB
-   * - ``run_mutants.py --ids M02`` (a ``cmd`` row, killed)
-     - 1,046 s
-     - 547 s
-     - 4.4 GB
-   * - ``cmd``, then ``run_mutants.py --ids M02``, with ccache
-     - 362 s, 532 s
-     - 353 s, 530 s
-     - 4.4 GB
-
-From these figures and from the last whole run, we estimate the CPU time
-of one run of ``.ci/run`` from a cold cache as follows. Entries not
-measured here were taken as equal to a measured one of the same kind, as
-the table says.
+The last whole run of ``.ci/run`` (fresh clone of commit fe333c3, empty
+HOME, cold compiler cache, the machine to itself) passed in 2,121 s, 35
+minutes. ``make test`` ran 120 entries (88 top-level runs and 32 unit and
+model tests), all passed, and ``make coverage`` passed on every unit and
+all 71 cover points. ``make formal`` passed 13 of 13 tasks, and ``make
+mutants`` killed 30 of its 31 rows with M18 waived.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - CPU estimate
-     - How it was obtained
-   * - test, builds
-     - 2,800 s
-     - the default testbench and the K_MAX 8 D&C model measured, the
-       m32 and m64 testbenches taken as the default one, K_MAX 16 at
-       450 s, K_MAX 8 at 311 s (section Testbench build)
-   * - test, top-level runs
-     - 4,100 s
-     - 29 default runs from the measured ones (``corners``,
-       ``u_int16`` and ``mixed_iters`` taken as random seed 1), the
-       K_MAX 8 runs at a third and the K_MAX 16 runs at two thirds of the
-       default ones, the m32 and m64 runs as the default ones
-   * - test, unit tests
-     - 3,600 s
-     - 13 entries measured (2,690 s), the other 19 taken as the
-       measured entry of the same unit
-   * - mutants
-     - 5,700 s
-     - the last whole run (1,416 s with four rows at a time). One
-       ``cmd`` row took 530 s with the cache filled.
-   * - elab
-     - 440 s
-     - measured, every build
-   * - lint
-     - 1,000 s
-     - the last whole run (195 s with five jobs)
+     - Wall clock
+     - Ended at
    * - formal
-     - 1,800 s
-     - about ten minutes on three cores, not measured here
-   * - coverage
-     - not estimated
-     - the instrumented builds and runs cost more than the figures
-       above, by an amount not measured here
+     - 209 s
+     - 209 s
+   * - elab
+     - 457 s
+     - 457 s
+   * - lint (after elab)
+     - 463 s
+     - 920 s
+   * - test
+     - 1,463 s
+     - 1,463 s
+   * - coverage (after test)
+     - 1 s
+     - 1,464 s
+   * - mutants
+     - 2,119 s
+     - 2,119 s
 
-That is about 19,400 s of CPU, or 40 minutes of eight fully used cores,
-before the cost of coverage. The longest chain is the ``cmd`` rows: the
-``cmd`` entry ends after about 600 s, two rows then run at a time until
-the regression ends (about 30 minutes in), and four after it, so the
-last row ends after about 45 to 50 minutes. We therefore expect
-``.ci/run`` to take 40 to 50 minutes on this machine with nothing else
-running, against the aim of half an hour and the limit of 45 minutes.
-On a machine of two cores the same work would take more than two hours.
+The mutants set the length of the run. The eleven ``cmd`` rows took 61 to
+536 s each, and the last of them ended 655 s after the regression. In the
+run before this one they took up to 1,093 s each, because ``msv_cmd`` was
+inlined into the testbench's class, whose C++ file holds 42 MB, so every
+row compiled that file again. ``dv/cmd/cmd_build.vlt`` now keeps
+``msv_cmd`` and ``msv_regs`` as classes of their own, and a row compiles
+only their files, with the rest taken from the compiler cache that the
+regression filled. That run took 3,003 s with lint one build at a time
+(1,452 s), and lint now runs two builds at a time.
 
-The CPU figures were measured under a load of 10 to 20, where they come
-out higher than on an idle machine, so the estimate leans long. The
-largest single cost left is the eleven ``cmd`` rows, about 6,000 s of CPU
-in all and 4.4 GB each, because the one 42 MB C++ file of the cmd testbench is
-compiled again for each row. A cmd testbench that compiles in parts, or
-a cheaper catching test for those rows that kills them, would bring the
-run near half an hour. Moving the K_MAX 16 and 32 builds of the
-Householder, back and DMA unit tests to the ``full`` tier would
-save about another 1,200 s of CPU, and was not done, because those tests
-check their units word by word at the larger sizes.
+The top-level testbench builds took 226 s (``k8macro``) to 445 s
+(``m32`` with coverage) each, and the longest single entries were
+``chan-ubuild`` and ``cmd``. The whole run used 12,816 s of CPU (user
+and system, from ``time``), so on a machine of two cores it would need at
+least 107 minutes, close to the two-hour limit. That was not measured.
+The run is still above the half-hour aim.

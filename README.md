@@ -131,16 +131,20 @@ The accuracy figures come from the C reference model, which the RTL matches
 bit for bit in the unit tests and in the top-level scoreboard. The stage
 latencies of every tested build are in `doc/schedule_table.rst`.
 
-The `ci` tier of the top-level regression runs on all five builds against
-the C reference model, with every bound checker, random memory latency,
-backpressure, errors, resets and timebase jumps, four-ring streams posted
-in order within the eight job slots, and exports drained under write
-traffic at their burst-count bound. In the last run of `.ci/run` all 129
-entries of `make test` passed: 35 top-level runs on the default build, 22
-on K_MAX 8 and 11 each on K_MAX 16, M_MAX 32 and M_MAX 64, and the 39 unit
-and model tests. `make mutants` killed 30 of the 31 deliberate test bugs
-and the last is waived as equivalent. The whole `.ci/run` took 4,274 s on
-this machine, over the half-hour aim (see the known issues).
+The `ci` tier of the top-level regression runs on all five builds and the
+K_MAX 8 build with the RAM macro models, against the C reference model,
+with every bound checker, random memory latency, backpressure, errors,
+resets and timebase jumps, four-ring streams, more jobs than job slots,
+stopped exports and drain allowances above 448. In the last run of
+`.ci/run` (fresh clone, empty HOME, 2,121 s on this machine with eight
+cores, over the half-hour aim) all 120 entries of `make test` passed: 29
+top-level runs on the default build, 32 on K_MAX 8, 4 on its macro
+variant, 11 on K_MAX 16, 6 each on M_MAX 32 and M_MAX 64, and 32 unit and
+model tests. `make coverage` found every unit at 94% of its lines and
+branches or more (msv_cmd lowest, 95.9% of lines and 94.9% of branches)
+and every cover point of the test plan hit. `make formal` passed 13 of 13
+tasks, and `make mutants` killed 30 of the 31 deliberate test bugs, the
+last waived as equivalent.
 
 The known issues, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
