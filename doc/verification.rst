@@ -1074,12 +1074,14 @@ These choices were made to bring it down:
 * The mutant rows run beside the regression, and each row starts once the
   regression has run its catching test (``run_mutants.py
   --after-regression``), so the copy compiles only what its planted line
-  changes. That does not help the ``cmd`` rows. The cmd testbench
-  compiles to one 42 MB C++ file, which the planted line changes, and
-  compiling it takes 4.4 GB. M02 took 547 s of CPU without a cache and
-  530 s with the cache filled by the unmutated build. So the runner
-  keeps its rows within a memory limit: two ``cmd`` rows beside the
-  regression, four once it has ended.
+  changes. For the ``cmd`` rows that needs ``dv/cmd/cmd_build.vlt``,
+  which keeps msv_cmd and msv_regs out of the testbench's class. Before
+  it, the planted line changed the one 42 MB C++ file of that class, and
+  M02 took 547 s of CPU without a cache and 530 s with the cache filled
+  by the unmutated build (section Time of a CI run). The runner keeps its
+  rows within a memory limit, with 4.5 GB for a ``cmd`` row as measured
+  before that change: two ``cmd`` rows beside the regression, four once
+  it has ended.
 * The default-build D&C groups are in the ``full`` tier, and the K_MAX 8
   groups stay in CI. With the tests started per build, the default D&C
   model (1,090 s to build in the last CI run, 4 GB in Verilator) and its

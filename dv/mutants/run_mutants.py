@@ -22,8 +22,8 @@ RAN = re.compile(r"S i m u l a t i o n|%Fatal|%Error: [^ ]+: Verilog|Verilog \$s
 SUMMARY = re.compile(r"(\d+) passed, (\d+) failed")
 # Rows running, their memory and the limits on both
 GATE = threading.Condition()
-# Peak memory of one row in GB by its catching test. The cmd testbench compiles to one 42 MB
-# C++ file, which takes 4.4 GB to compile.
+# Peak memory of one row in GB by its catching test. A cmd row took 4.4 GB when msv_cmd was
+# still inlined into the testbench's 42 MB C++ file, and keeps that budget.
 ROW_MEMORY = [(r"^cmd", 4.5), (r"^dc-", 2.0), (r"", 1.5)]
 
 
