@@ -688,21 +688,23 @@ and a free entry of its write tracker share. The write port holds up to
 eight exports, one in each of its places, and exports are requested from
 it one at a time. The export is requested two cycles after the producer's
 finish. When a place is free the write port takes the request in that
-cycle, and the export joins the round in the next cycle. Requests are
-presented one a cycle, the pending one of the lowest kind first (GRAM,
-then SIGMA and V, then U), except that a request is not repeated in the
-cycle in which it is presented. A presented request stays presented until
+cycle, and the export joins the round in the next cycle, whatever its
+first segment (a row of the Gram matrix, Σ, the int16 shifts or a column
+of U or V), because the write port sets up the first segment in the cycle
+in which it takes the request. Requests are presented one a cycle, the
+pending one of the lowest kind first (GRAM, then SIGMA and V, then U),
+except that a request is not repeated in the cycle in which it is
+presented. A presented request stays presented until
 the write port takes it, so a request that waits for a place holds back
 every later request, whatever its kind. Producers of several kinds that
 finish in one cycle are requested two cycles apart. For finishes one cycle
 apart, the later one is requested two cycles after its own finish when it
 is of a lower kind (U at t, GRAM at t + 1, requests in t + 2 and t + 3),
 and one cycle later otherwise (GRAM at t, U at t + 1, requests in t + 2
-and t + 4). An export whose first segment is a column (U in FP32, and V
-without Σ) joins one cycle later than that, because the write port loads
-the first column in the cycle after it takes the request. When every
-request finds a free place, an export joins the round at most seven
-cycles after its producer's finish, or eight for such an export.
+and t + 4). When every request finds a free place, an export joins the
+round at most seven cycles after its producer's finish. For example, a
+lone U export in FP32 and a lone Gram export on an idle port send their
+first address the same number of cycles after their producers' finishes.
 
 With ``axi_awready`` and ``axi_wready`` high, a requester's burst sends
 its last beat at most 98 cycles after the last beat of its previous
@@ -802,17 +804,15 @@ E(5k + r) = 98 × r + 4 + (L + 104) × k. The export joins the round at
 most seven cycles after the producer's finish, so its last response
 arrives by the finish plus 7 + E(N) + L, which is no later than F − 3,
 the latest response that still completes the export (see below). For
-N = 1 with L equal to WRITE_ALLOW there is no further margin. An export
-whose first segment is a column and that joins eight cycles after its
-finish therefore misses the bound by one cycle when N = 1 and L equals
-WRITE_ALLOW, and its response then comes in F − 2 and sets WRITE_OVERRUN.
-For N of 2 or more it holds with at least 13 cycles to spare. When every
-job was admitted with the reset value of 256, memory that answers every
-write within 256 cycles with ``axi_awready`` and ``axi_wready`` high
-never causes WRITE_OVERRUN, because no export is then stopped and no
-request waits for a place, except in the one-cycle case above when a
-response takes exactly 256 cycles. The same holds for WRITE_ALLOW 1,000
-and memory that answers within 1,000 cycles.
+N = 1 with L equal to WRITE_ALLOW there is no further margin in the bound.
+For N of 2 or more it holds with at least 8 cycles to spare, the least
+at N = 6. The turns of 86 and 82 cycles that the port can actually reach
+leave more, so an export of one burst whose response comes after exactly
+WRITE_ALLOW cycles ends by F − 19. When every job was admitted with the reset value of 256, memory
+that answers every write within 256 cycles with ``axi_awready`` and
+``axi_wready`` high never causes WRITE_OVERRUN, because no export is then
+stopped and no request waits for a place. The same holds for WRITE_ALLOW
+1,000 and memory that answers within 1,000 cycles.
 
 ``make dma-share`` checks every turn against 86 and 82 cycles, burst j
 against E(j) and every export end against E(N) plus the response latency
