@@ -52,20 +52,21 @@ module msv_dma_chk
     input logic dma_chbuf_wr_valid,
 
     // Export entries and their buffer reads
-    input logic            [ WR_BANKS-1:0] exp_abort_banks,
-    input logic            [EXP_IDX_W-1:0] alloc_idx,
-    input logic                            entry_valid     [EXP_ENTRIES],
-    input logic                            entry_aborted   [EXP_ENTRIES],
-    input logic                            entry_issued    [EXP_ENTRIES],
-    input logic                            wsched_wr_valid,
+    input logic            [   WR_BANKS-1:0] exp_abort_banks,
+    input logic            [  EXP_IDX_W-1:0] alloc_idx,
+    input logic                              entry_valid     [EXP_ENTRIES],
+    input logic                              entry_aborted   [EXP_ENTRIES],
+    input logic                              entry_issued    [EXP_ENTRIES],
+    input logic            [EXP_ENTRIES-1:0] entry_has_burst,
+    input logic                              wsched_wr_valid,
     // Only the record, entry, kind and bank fields of the bursts are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input msv_dma_wburst_t                 wsched_wr_burst,
-    input logic                            wq_pop,
-    input msv_dma_wburst_t                 wq_head,
+    input msv_dma_wburst_t                   wsched_wr_burst,
+    input logic                              wq_pop,
+    input msv_dma_wburst_t                   wq_head,
     /* verilator lint_on UNUSEDSIGNAL */
-    input msv_export_e                     dma_xbuf_rd_kind,
-    input logic                            dma_xbuf_rd_bank,
+    input msv_export_e                       dma_xbuf_rd_kind,
+    input logic                              dma_xbuf_rd_bank,
 
     // Tracker shares
     input logic [      WR_SHARE_W-1:0] bank_inflight        [   WR_BANKS],
@@ -216,6 +217,15 @@ module msv_dma_chk
     a_entry_queued_range :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(entry_queued[e]) <= WQ_BURSTS_MAX)
     else $error("%m: entry %0d burst count wrapped", e);
+  end
+
+  // An export joins the round in the cycle after it is taken, whatever its first segment, and
+  // keeps a burst to send until its last one is granted
+  for (genvar e = 0; e < EXP_ENTRIES; e++) begin : g_entry_burst
+    a_entry_has_burst :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (entry_valid[e] && !entry_issued[e] && !entry_aborted[e]) |-> entry_has_burst[e])
+    else $error("%m: open export entry %0d has no burst to send", e);
   end
 
   // Tracker shares. A burst holds its requester's share from its grant until its response has
@@ -478,6 +488,7 @@ bind msv_dma msv_dma_chk u_dma_chk (
     .entry_valid            (u_wsched.entry_valid),
     .entry_aborted          (u_wsched.entry_aborted),
     .entry_issued           (u_wsched.entry_issued),
+    .entry_has_burst        (u_wsched.entry_has_burst),
     .wsched_wr_valid        (wsched_wr_valid),
     .wsched_wr_burst        (wsched_wr_burst),
     .wq_pop                 (u_wr.beat_go && u_wr.beat_last),

@@ -86,6 +86,7 @@ module msv_dma_wsched
   logic         [     EXP_ENTRIES-1:0] entry_abort_hit;
   logic         [     EXP_ENTRIES-1:0] entry_done;
   logic         [     EXP_ENTRIES-1:0] entry_stopped;
+  logic         [     EXP_ENTRIES-1:0] entry_has_burst;
 
   logic                                intake_on;
 
@@ -153,6 +154,9 @@ module msv_dma_wsched
     logic [K_W-1:0] tb4;
     logic [2*K_W-1:0] gram_words;
     logic [SEG_BEATS_W-1:0] gram_beats;
+    logic [31:0] col_offset;
+    logic [ADDR_W-1:0] second_col_addr;
+    logic first_is_column;
 
     kb4 = (cmd_dma_exp_req.k + K_W'(3)) >> 2;
     mb4 = (cmd_dma_exp_req.m + M_W'(3)) >> 2;
@@ -168,6 +172,8 @@ module msv_dma_wsched
     setup.bank = cmd_dma_exp_req.bank;
     setup.seg_addr = cmd_dma_exp_req.addr;
     setup_issued = 1'b0;
+    col_offset = '0;
+    first_is_column = 1'b0;
 
     unique case (cmd_dma_exp_req.kind)
       EXPORT_GRAM: begin
@@ -183,13 +189,14 @@ module msv_dma_wsched
               : BYTES_W'({cmd_dma_exp_req.t[1:0], 3'b000});
         end
         setup.cols_left = cmd_dma_exp_req.want_v ? cmd_dma_exp_req.t : '0;
-        setup.col_addr = cmd_dma_exp_req.addr + ADDR_W'(SIGMA_BYTES);
+        col_offset = 32'(SIGMA_BYTES);
         setup.col_xbeat = XBEAT_W'(SIGMA_BEATS);
         setup.col_beats = SEG_BEATS_W'(kb4);
         setup.col_pitch = 32'(kb4) << BEAT_SHIFT;
         setup.col_last_bytes = (cmd_dma_exp_req.k[1:0] == 2'd0) ? BYTES_W'(AXI_BEAT_BYTES)
             : BYTES_W'({cmd_dma_exp_req.k[1:0], 3'b000});
         setup_issued = !cmd_dma_exp_req.want_sigma && !cmd_dma_exp_req.want_v;
+        first_is_column = !cmd_dma_exp_req.want_sigma && cmd_dma_exp_req.want_v;
       end
       default: begin
         setup.cols_left = cmd_dma_exp_req.t;
@@ -199,18 +206,34 @@ module msv_dma_wsched
           setup.seg_xbeat = XBEAT_W'(U_BEATS - 1);
           setup.seg_left = SEG_BEATS_W'(1);
           setup.seg_last_bytes = BYTES_W'(cmd_dma_exp_req.t);
-          setup.col_addr = cmd_dma_exp_req.addr + ADDR_W'(AXI_BEAT_BYTES);
+          col_offset = 32'(AXI_BEAT_BYTES);
           setup.col_beats = SEG_BEATS_W'(mb8);
           setup.col_last_bytes = (cmd_dma_exp_req.m[2:0] == 3'd0) ? BYTES_W'(AXI_BEAT_BYTES)
               : BYTES_W'({cmd_dma_exp_req.m[2:0], 2'b00});
         end else begin
-          setup.col_addr = cmd_dma_exp_req.addr;
           setup.col_beats = SEG_BEATS_W'(mb4);
           setup.col_last_bytes = (cmd_dma_exp_req.m[1:0] == 2'd0) ? BYTES_W'(AXI_BEAT_BYTES)
               : BYTES_W'({cmd_dma_exp_req.m[1:0], 3'b000});
+          first_is_column = 1'b1;
         end
       end
     endcase
+
+    // Both column addresses from the request, so no adder is chained behind another
+    setup.col_addr  = cmd_dma_exp_req.addr + ADDR_W'(col_offset);
+    second_col_addr = cmd_dma_exp_req.addr + ADDR_W'(col_offset + setup.col_pitch);
+
+    // An export without a head segment starts on its first column, so that it can join the
+    // round in the cycle after it is taken, as one that starts with a row does
+    if (first_is_column && (cmd_dma_exp_req.t != '0)) begin
+      setup.seg_addr       = setup.col_addr;
+      setup.seg_xbeat      = setup.col_xbeat;
+      setup.seg_left       = setup.col_beats;
+      setup.seg_last_bytes = setup.col_last_bytes;
+      setup.cols_left      = setup.cols_left - K_W'(1);
+      setup.col_addr       = second_col_addr;
+      setup.col_xbeat      = setup.col_xbeat + XBEAT_W'(setup.col_beats);
+    end
   end
 
   // Next burst of every entry
@@ -234,8 +257,9 @@ module msv_dma_wsched
     assign share_bank = export_bank(entry[e].kind, entry[e].bank);
     assign entry_abort_hit[e] = exp_abort_banks[share_bank] && entry_valid[e] && !entry_aborted[e];
     assign bank_free = bank_room[share_bank];
+    assign entry_has_burst[e] = (entry[e].seg_left != '0);
     assign req[e] = entry_valid[e] && !entry_issued[e] && !entry_aborted[e] &&
-        !entry_abort_hit[e] && (entry[e].seg_left != '0) && bank_free;
+        !entry_abort_hit[e] && entry_has_burst[e] && bank_free;
     assign wsched_wr_stop[e] = entry_aborted[e] || entry_abort_hit[e];
     assign entry_done[e] = entry_valid[e] && (entry_issued[e] || entry_aborted[e]) &&
         (entry_inflight[e] == '0);
