@@ -1546,6 +1546,8 @@ task automatic test_write_shares();
   test_write_share_limit();
 endtask
 
+`include "tb_dma_first_segment.svh"
+
 initial begin
   int unsigned seed;
   int unsigned share_latency;
@@ -1573,6 +1575,13 @@ initial begin
   // Only the longest turn from a join
   if ($test$plusargs("share_join")) begin
     test_join_backlog();
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Only the join and drain bound by first segment
+  if ($test$plusargs("first_segment")) begin
+    test_first_segment();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -1632,6 +1641,7 @@ initial begin
   test_abort_together(0);
   test_abort_together(1);
   test_reset();
+  test_first_segment();
   test_write_shares();
   check(u_mem.errors == 0, $sformatf("memory model saw %0d protocol errors", u_mem.errors));
   check(chbuf_bad == 0, $sformatf("%0d bad channel buffer writes of %0d", chbuf_bad, chbuf_writes));
