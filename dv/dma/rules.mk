@@ -69,8 +69,9 @@ dma-lint:
 # cycles. Two latencies run with AW or W ready in half of the cycles, where the turns and the
 # drain bound do not apply and the answers, the shares, the export ends and the bytes written
 # are checked. Each line gives the longest waits, turns and export spans and the stopped
-# exports, and a run that fails is marked late. The last run joins an export behind the
-# longest backlog of the write port and measures its turn.
+# exports, and a run that fails is marked late. One run joins an export behind the longest
+# backlog of the write port and measures its turn. The last joins one-burst exports of every
+# first segment and holds them to the drain bound at WRITE_ALLOW and WRITE_ALLOW + 1.
 DMA_SHARE_MODES := long short mixed
 DMA_SHARE_LATENCIES := $(shell seq 10 10 600) 447 448
 DMA_SHARE_ALLOWS := 448 449 1000
@@ -98,6 +99,10 @@ dma-share: $(DMA_BUILD)/default/tb_dma
 	total=$$((total + 1)); line=$$(grep '^turn from a join' $$log | tr '\n' ' '); \
 	if grep -q '^[0-9]* passed, 0 failed$$' $$log; then echo "$$line"; \
 	else echo "late: $$line"; grep '^FAIL' $$log | head -3; late=$$((late + 1)); fi; \
+	log=$(DMA_BUILD)/share.first.log; $(DMA_BUILD)/default/tb_dma +first_segment > $$log 2>&1; \
+	total=$$((total + 1)); line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
+	if grep -q '^[0-9]* passed, 0 failed$$' $$log; then echo "first segment: $$line"; \
+	else echo "late: first segment: $$line"; grep '^FAIL' $$log | head -3; late=$$((late + 1)); fi; \
 	echo "dma-share: $$total runs, $$late late or without a result"; [ $$late -eq 0 ]
 
 # The share test with memory latencies of 256 and 400 cycles after the last beat, where one
