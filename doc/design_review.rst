@@ -968,13 +968,23 @@ the requirements and the interface and pipeline specifications alone
        producer's finish than a lone Gram export, which the text did not
        give.
      - low
-     - Stated from msv_dma_wsched: an export whose first segment is a
-       column (U in FP32, V without Σ) joins one cycle later, at most
-       eight cycles after its finish. With N = 1 and a response after
-       exactly WRITE_ALLOW cycles it then misses the bound by one cycle.
-       The RTL is unchanged, and the fault is listed.
-     - Top-level test ``request_order`` measures the cycle of each kind.
-       The one-cycle miss is not provoked by a test.
+     - Fixed in msv_dma_wsched. An export without a head segment (U in
+       FP32, V without Σ) now sets up its first column in the cycle in
+       which the request is taken, so every export joins the round in
+       the next cycle and at most seven cycles after its finish. The
+       text lost its eight-cycle case and the one-cycle miss at N = 1.
+       That miss was against the bound's turn of 102 cycles only. The
+       port reaches at most 86 from a join, so the old RTL still had 15
+       cycles in hand and no export was stopped by it.
+     - Checker assertion ``a_entry_has_burst`` (an open export entry
+       always has a burst to send) and the unit run ``first_segment``
+       (``make dma-test``, ``make dma-share``). Both fail on the old RTL,
+       on the join of U FP32 and V without Σ one cycle late and on their
+       address one cycle behind Gram and Σ alone. The runs behind a
+       backlog with responses after exactly WRITE_ALLOW and WRITE_ALLOW
+       + 1 cycles complete on both RTLs. Top-level ``request_order``
+       still expects the lone U export one cycle after the Gram export
+       and fails (known issues).
    * - X12
      - Top-level test ``overrun_jump`` keeps its victim from any grant
        before F through the predecessor's bursts in the bank's share,

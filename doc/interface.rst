@@ -821,7 +821,12 @@ and three cycles, for responses after 11 to 601 cycles, including 448 and
 and checks that no export overruns while its responses come within
 WRITE_ALLOW. Every run checks the bytes written, and its runs with
 ``axi_awready`` or ``axi_wready`` high in half of the cycles check the
-shares and the export ends as well.
+shares and the export ends as well. Its last run takes one-burst exports
+of every first segment (U in FP32, V without Σ, GRAM, SIGMA without V),
+places F as if the producer had finished six cycles before the request
+was taken, and checks that each export joins in the cycle after its
+request is taken and completes behind five busy banks with responses
+after exactly WRITE_ALLOW and WRITE_ALLOW + 1 cycles.
 
 An export that misses this condition can still be open at its
 reservation end F, and it is then stopped there as described below. No
