@@ -46,10 +46,10 @@ always @(posedge clk) begin
     edge_clock++;
     if (exp_req_valid && exp_req_ready && exp_req.slot == SLOT_W'(EDGE_SLOT)) begin
       edge_accept = edge_clock;
-      edge_entry = int'(u_dma.u_wsched.alloc_idx);
-      edge_taken = 1;
+      edge_entry  = int'(u_dma.u_wsched.alloc_idx);
+      edge_taken  = 1;
     end else if (edge_taken && !edge_joined && u_dma.u_wsched.req[edge_entry]) begin
-      edge_join = edge_clock;
+      edge_join   = edge_clock;
       edge_joined = 1;
     end
     if (axi_awvalid && axi_awready) begin
@@ -160,8 +160,8 @@ task automatic edge_run(edge_shape_e shape, int unsigned latency, bit backlog,
   int unsigned records;
   victim = edge_exp(shape);
   edge_kind = victim.kind;
-  check(spec_bursts(victim) == 1, $sformatf("%s: %0d bursts, one wanted", what, spec_bursts(
-        victim)));
+  check(spec_bursts(victim) == 1, $sformatf("%s: %0d bursts, one wanted", what, spec_bursts(victim)
+        ));
   clear_written();
   exp_rsps.delete();
   rec_rsps.delete();
@@ -208,8 +208,8 @@ task automatic edge_run(edge_shape_e shape, int unsigned latency, bit backlog,
       end
       expect_export(victim);
       send_exp(victim);
-      edge_end = edge_accept + ((end_lead != 0) ? end_lead :
-          share_drain(1, EDGE_ALLOW) - EDGE_FINISH_LEAD);
+      edge_end = edge_accept +
+          ((end_lead != 0) ? end_lead : share_drain(1, EDGE_ALLOW) - EDGE_FINISH_LEAD);
       edge_end_set = 1;
       wait_count(RSP_EXP, others.size() + 1, what);
       stop = 1;
@@ -220,11 +220,14 @@ task automatic edge_run(edge_shape_e shape, int unsigned latency, bit backlog,
   exp_abort_banks = '0;
   xread_forbidden[int'(victim.kind)][0] = 0;
   check(edge_bursts == 1 && edge_b_seen && edge_rsp_count == 1, $sformatf(
-        "%s: %0d bursts, response %0d, %0d answers", what, edge_bursts, edge_b_seen,
-        edge_rsp_count));
+        "%s: %0d bursts, response %0d, %0d answers", what, edge_bursts, edge_b_seen, edge_rsp_count
+        ));
   check(edge_b - edge_last_beat == latency, $sformatf(
-        "%s: response %0d cycles after the last beat, %0d wanted", what, edge_b - edge_last_beat,
-        latency));
+        "%s: response %0d cycles after the last beat, %0d wanted",
+        what,
+        edge_b - edge_last_beat,
+        latency
+        ));
   check_written(what, 1);
   clear_written();
 endtask
@@ -233,10 +236,10 @@ endtask
 // segment, so one burst of any shape alone on an idle port leaves its address the same number
 // of cycles after the request. Then each shape runs behind five busy banks and the records, with
 // F from the drain bound, and responses after exactly WRITE_ALLOW and WRITE_ALLOW + 1 cycles.
-// Both must complete (interface specification, section Exports). Last, F is placed so that a
-// response after exactly WRITE_ALLOW cycles comes in F - 3, the bound's own limit at N = 1.
-// That response must complete the export, and one a cycle later must leave it with
-// WRITE_OVERRUN, stopped and ending at F.
+// On the turns the port reaches both must complete (interface specification, section Exports).
+// Last, F is placed so that a response after exactly WRITE_ALLOW cycles comes in F - 3, the
+// bound's own limit at N = 1. That response must complete the export. One a cycle later must be
+// aborted at F, where msv_cmd flags WRITE_OVERRUN, and the answer must give the end F.
 task automatic test_first_segment();
   longint unsigned aw_delay[4];
   longint unsigned beat_delay[4];
@@ -250,11 +253,12 @@ task automatic test_first_segment();
   for (int shape = 0; shape < 4; shape++) begin
     what = $sformatf("first segment, %s alone", edge_name(edge_shape_e'(shape)));
     edge_run(edge_shape_e'(shape), 10, 1'b0, 0, what);
-    check(edge_joined && edge_join == edge_accept + 1, $sformatf(
-          "%s: joins %0d cycles after its request was taken, 1 wanted", what,
-          edge_join - edge_accept));
+    check(
+        edge_joined && edge_join == edge_accept + 1, $sformatf(
+        "%s: joins %0d cycles after its request was taken, 1 wanted", what, edge_join - edge_accept
+        ));
     check(!edge_rsp.overrun && !edge_rsp.bus_error, {what, ": complete"});
-    aw_delay[shape] = edge_aw - edge_accept;
+    aw_delay[shape]   = edge_aw - edge_accept;
     beat_delay[shape] = edge_last_beat - edge_accept;
     $display("%s: joins %0d, address %0d and last beat %0d cycles after the request was taken",
              what, edge_join - edge_accept, edge_aw - edge_accept, edge_last_beat - edge_accept);
@@ -262,28 +266,47 @@ task automatic test_first_segment();
   foreach (aw_delay[shape]) begin
     check(aw_delay[shape] == aw_delay[EDGE_GRAM], $sformatf(
           "first segment: %s sends its address %0d cycles after the request, Gram %0d",
-          edge_name(edge_shape_e'(shape)), aw_delay[shape], aw_delay[EDGE_GRAM]));
+          edge_name(
+              edge_shape_e'(shape)
+          ),
+          aw_delay[shape],
+          aw_delay[EDGE_GRAM]
+          ));
   end
 
   // Behind a backlog, F from the drain bound
   for (int shape = 0; shape < 4; shape++) begin
     for (int unsigned extra = 0; extra < 2; extra++) begin
       longint unsigned margin;
-      what = $sformatf("first segment, %s behind a backlog, L = WRITE_ALLOW%s",
-                       edge_name(edge_shape_e'(shape)), (extra != 0) ? " + 1" : "");
+      what = $sformatf(
+          "first segment, %s behind a backlog, L = WRITE_ALLOW%s",
+          edge_name(
+              edge_shape_e'(shape)
+          ),
+          (extra != 0) ? " + 1" : ""
+      );
       edge_run(edge_shape_e'(shape), EDGE_ALLOW + extra, 1'b1, 0, what);
       margin = edge_end - edge_b;
-      $display("%s: joins %0d cycles after the request was taken, last beat %0d after the join, response at F - %0d",
-               what, edge_join - edge_accept, edge_last_beat - edge_join, margin);
+      $display(
+          "%s: joins %0d cycles after the request was taken, last beat %0d after the join, response at F - %0d",
+          what, edge_join - edge_accept, edge_last_beat - edge_join, margin);
       check(edge_joined && edge_join == edge_accept + 1, $sformatf(
-            "%s: joins %0d cycles after its request was taken, 1 wanted", what,
-            edge_join - edge_accept));
+            "%s: joins %0d cycles after its request was taken, 1 wanted",
+            what,
+            edge_join - edge_accept
+            ));
       check(!edge_rsp.overrun && !edge_rsp.bus_error && !edge_aborted, $sformatf(
-            "%s: WRITE_OVERRUN %0d, aborted %0d, response at F - %0d", what, edge_rsp.overrun,
-            edge_aborted, margin));
+            "%s: WRITE_OVERRUN %0d, aborted %0d, response at F - %0d",
+            what,
+            edge_rsp.overrun,
+            edge_aborted,
+            margin
+            ));
       check(edge_rsp_cycle == edge_b + 3, $sformatf(
-            "%s: answered %0d cycles after its write response, 3 wanted", what,
-            edge_rsp_cycle - edge_b));
+            "%s: answered %0d cycles after its write response, 3 wanted",
+            what,
+            edge_rsp_cycle - edge_b
+            ));
       if (extra == 0) begin
         check(margin >= EDGE_REACH_MARGIN, $sformatf(
               "%s: response at F - %0d, F - %0d at the latest", what, margin, EDGE_REACH_MARGIN));
@@ -296,27 +319,48 @@ task automatic test_first_segment();
     longint unsigned lead;
     lead = beat_delay[shape] + EDGE_ALLOW + 3;
     for (int unsigned extra = 0; extra < 2; extra++) begin
-      what = $sformatf("first segment, %s alone, F at the limit, L = WRITE_ALLOW%s",
-                       edge_name(edge_shape_e'(shape)), (extra != 0) ? " + 1" : "");
+      what = $sformatf(
+          "first segment, %s alone, F at the limit, L = WRITE_ALLOW%s",
+          edge_name(
+              edge_shape_e'(shape)
+          ),
+          (extra != 0) ? " + 1" : ""
+      );
       edge_run(edge_shape_e'(shape), EDGE_ALLOW + extra, 1'b0, lead, what);
       check(edge_last_beat - edge_accept == beat_delay[shape], $sformatf(
-            "%s: last beat %0d cycles after the request, %0d in the first run", what,
-            edge_last_beat - edge_accept, beat_delay[shape]));
+            "%s: last beat %0d cycles after the request, %0d in the first run",
+            what,
+            edge_last_beat - edge_accept,
+            beat_delay[shape]
+            ));
       if (extra == 0) begin
-        check(edge_b + 3 == edge_end && !edge_rsp.overrun && !edge_aborted &&
-              edge_rsp_cycle == edge_end, $sformatf(
-              "%s: response at F - %0d, WRITE_OVERRUN %0d, aborted %0d, answered at F + %0d",
-              what, edge_end - edge_b, edge_rsp.overrun, edge_aborted,
-              edge_rsp_cycle - edge_end));
+        check(
+            edge_b + 3 == edge_end && !edge_rsp.overrun && !edge_aborted &&
+              edge_rsp_cycle == edge_end,
+            $sformatf(
+            "%s: response at F - %0d, WRITE_OVERRUN %0d, aborted %0d, answered at F + %0d",
+            what,
+            edge_end - edge_b,
+            edge_rsp.overrun,
+            edge_aborted,
+            edge_rsp_cycle - edge_end
+            ));
       end else begin
         // msv_cmd flags the export at F from its own reservation end, and the end it takes
         // from the answer must be F
-        check(edge_b + 2 == edge_end && edge_aborted && (edge_rsp.stopped ||
-              edge_rsp_cycle <= edge_end + 3), $sformatf(
-              "%s: response at F - %0d, aborted %0d, stopped %0d, answered at F + %0d", what,
-              edge_end - edge_b, edge_aborted, edge_rsp.stopped, edge_rsp_cycle - edge_end));
-        $display("%s: aborted at F, answered at F + %0d, stopped %0d, WRITE_OVERRUN %0d",
-                 what, edge_rsp_cycle - edge_end, edge_rsp.stopped, edge_rsp.overrun);
+        check(
+            edge_b + 2 == edge_end && edge_aborted && (edge_rsp.stopped ||
+              edge_rsp_cycle <= edge_end + 3),
+            $sformatf(
+            "%s: response at F - %0d, aborted %0d, stopped %0d, answered at F + %0d",
+            what,
+            edge_end - edge_b,
+            edge_aborted,
+            edge_rsp.stopped,
+            edge_rsp_cycle - edge_end
+            ));
+        $display("%s: aborted at F, answered at F + %0d, stopped %0d, WRITE_OVERRUN %0d", what,
+                 edge_rsp_cycle - edge_end, edge_rsp.stopped, edge_rsp.overrun);
       end
     end
   end
