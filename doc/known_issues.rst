@@ -114,11 +114,12 @@ Synthesis and layout
   writes one corner per run, but those abstracts were not written
   again, so msv_ubuild's fast-corner figure is pessimistic. A hold figure
   through an abstract is not a hold sign-off.
-* msv_dma was not synthesized again after the 42-entry write tracker
-  and the reset AXI payloads, so its +1,251.9 ps is of the RTL before
-  them. msv_cmd with the new drain bound meets 3 ns (+637.5 ps at the slow
+* msv_cmd with the new drain bound meets 3 ns (+637.5 ps at the slow
   corner, ``make synth-abstract UNIT=msv_cmd ABC_AREA=1``, commit
-  32db3d6).
+  32db3d6). msv_dma with the 42-entry write tracker, the reset AXI
+  payloads and the first column set up at the request meets it with
+  +1,246.4 ps (``make synth UNIT=msv_dma SYN_STAGE=synth ABC_AREA=1``,
+  commit 6e2c4a2).
 * ``make pnr`` laid out 6 of the 35 blocks of its table (msv_fp_i2f,
   msv_fp_f2i16, msv_fp_add, msv_fp_mul, msv_fp_div and msv_fp_recip), each
   with every net routed, no router violation and positive setup and hold
