@@ -30,14 +30,8 @@ package msv_sched_pkg;
 
   // Stage 2, msv_hh
   function automatic int unsigned lat_hh(input int unsigned k);
-    int unsigned levels;
-    case (LANES)
-      8: levels = 3;
-      16: levels = 4;
-      default: levels = 5;
-    endcase
     if (k < 2) return 4;
-    return 4 + (k - 1) * (64 + 4 * levels) + ((k * (k - 1)) >> 1);
+    return 4 + (k - 1) * (64 + 4 * clog2_small(LANES)) + ((k * (k - 1)) >> 1);
   endfunction
 
   // Stage 3, one D&C engine
@@ -63,13 +57,13 @@ package msv_sched_pkg;
     int unsigned first;
     int unsigned period;
     int unsigned out_start;
-    case (LANES)
-      8: sort_cycles = 3;
-      16: sort_cycles = 5;
-      default: sort_cycles = 8;
-    endcase
+    int unsigned sort_levels;
+
+    // Two comparator stages of the merge network to a register stage
+    sort_levels = clog2_small(LANES);
+    sort_cycles = (((sort_levels * (sort_levels + 1)) >> 1) + 1) >> 1;
     sorted = 2 + sort_cycles;
-    first  = (k + 6 > sorted) ? k + 6 : sorted;
+    first = (k + 6 > sorted) ? k + 6 : sorted;
     period = 17 + 2 * clog2_small(k);
     if (t > period) period = t;
     if (k + 1 > period) period = k + 1;

@@ -54,11 +54,10 @@ static int lat_gram(int m, int k) {
 }
 
 static int lat_hh(int k) {
-  int levels = (build_k_max == 8) ? 3 : (build_k_max == 16) ? 4 : 5;
   if (k < 2) {
     return 4;
   }
-  return 4 + (k - 1) * (64 + 4 * levels) + ((k * (k - 1)) >> 1);
+  return 4 + (k - 1) * (64 + 4 * clog2_small(build_k_max)) + ((k * (k - 1)) >> 1);
 }
 
 static int lat_dc(int k, int iters) {
@@ -71,7 +70,8 @@ static int lat_dc(int k, int iters) {
 }
 
 static int lat_back(int k, int t) {
-  int sort_cycles = (build_k_max == 8) ? 3 : (build_k_max == 16) ? 5 : 8;
+  int sort_levels = clog2_small(build_k_max);
+  int sort_cycles = (sort_levels * (sort_levels + 1) / 2 + 1) / 2;
   int sorted = 2 + sort_cycles;
   int first = (k + 6 > sorted) ? k + 6 : sorted;
   int period = 17 + 2 * clog2_small(k);
