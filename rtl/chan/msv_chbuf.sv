@@ -37,10 +37,13 @@ module msv_chbuf
   granule_t ub_granule_s1;
 
   logic [GRANULES-1:0][ROW_BITS-1:0] granule_rdata;
+  // Below K_MAX 8 a row fills only the low samples of its beat
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ROW_BITS-1:0] gram_rdata_s1;
   logic [ROW_BITS-1:0] ub_rdata_s1;
-  logic [ROW_BITS-1:0] gram_rdata_s2;
-  logic [ROW_BITS-1:0] ub_rdata_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  msv_h_row_t gram_rdata_s2;
+  msv_h_row_t ub_rdata_s2;
 
   assign dma_granule  = dma_chbuf_wr_row[CHBUF_ROW_W-1-:GRANULE_W];
   assign gram_granule = gram_chbuf_rd_row[CHBUF_ROW_W-1-:GRANULE_W];
@@ -106,11 +109,11 @@ module msv_chbuf
   assign ub_rdata_s1   = granule_rdata[ub_granule_s1];
 
   always_ff @(posedge clk) begin
-    if (gram_rd_valid_s1) gram_rdata_s2 <= gram_rdata_s1;
-    if (ub_rd_valid_s1) ub_rdata_s2 <= ub_rdata_s1;
+    if (gram_rd_valid_s1) gram_rdata_s2 <= msv_h_row_t'(gram_rdata_s1[K_MAX*32-1:0]);
+    if (ub_rd_valid_s1) ub_rdata_s2 <= msv_h_row_t'(ub_rdata_s1[K_MAX*32-1:0]);
   end
 
-  assign chbuf_gram_rd_data = msv_h_row_t'(gram_rdata_s2[K_MAX*32-1:0]);
-  assign chbuf_ub_rd_data   = msv_h_row_t'(ub_rdata_s2[K_MAX*32-1:0]);
+  assign chbuf_gram_rd_data = gram_rdata_s2;
+  assign chbuf_ub_rd_data   = ub_rdata_s2;
 
 endmodule

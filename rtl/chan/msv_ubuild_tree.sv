@@ -98,8 +98,8 @@ module msv_ubuild_tree
 
   assign out_valid = level_valid[LEVELS];
 
-  if (LEVELS < 3) begin : g_size_check
-    $error("msv_ubuild_tree needs at least eight leaves");
+  if (LEVELS < 2) begin : g_size_check
+    $error("msv_ubuild_tree needs at least four leaves");
   end
 
 endmodule

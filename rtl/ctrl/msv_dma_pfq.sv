@@ -34,6 +34,8 @@ module msv_dma_pfq
 
   localparam int unsigned PTR_W = PF_IDX_W + 1;
   localparam int unsigned GRANULE_SHIFT = $clog2(GRANULE_ROWS);
+  // K rounded up to whole beats, wider than K_W below K_MAX 8
+  localparam int unsigned ROUND_W = $clog2(K_MAX + SAMPLES_PER_BEAT);
 
   // Queue entries
   logic                            entry_valid       [PF_ENTRIES];
@@ -135,8 +137,9 @@ module msv_dma_pfq
         issue_row <= '0;
         issue_row_addr <= entry_req[issue_idx].in_addr;
         issue_second_half <= 1'b0;
-        issue_row_beats   <= ROW_BEATS_W'((entry_req[issue_idx].k + K_W'(SAMPLES_PER_BEAT - 1))
-            >> $clog2(
+        issue_row_beats <= ROW_BEATS_W'((ROUND_W'(entry_req[issue_idx].k) + ROUND_W'(
+            SAMPLES_PER_BEAT - 1
+        )) >> $clog2(
             SAMPLES_PER_BEAT
         ));
       end

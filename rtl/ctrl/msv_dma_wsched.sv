@@ -152,6 +152,7 @@ module msv_dma_wsched
     logic [M_W-1:0] mb8;
     logic [K_W-1:0] tb4;
     logic [2*K_W-1:0] gram_words;
+    logic [2*K_W-1:0] gram_words_up;
     logic [SEG_BEATS_W-1:0] gram_beats;
 
     kb4 = (cmd_dma_exp_req.k + K_W'(3)) >> 2;
@@ -159,7 +160,8 @@ module msv_dma_wsched
     mb8 = (cmd_dma_exp_req.m + M_W'(7)) >> 3;
     tb4 = (cmd_dma_exp_req.t + K_W'(3)) >> 2;
     gram_words = ((2*K_W)'(cmd_dma_exp_req.k) * ((2*K_W)'(cmd_dma_exp_req.k) + (2*K_W)'(1))) >> 1;
-    gram_beats = SEG_BEATS_W'((gram_words + (2 * K_W)'(3)) >> 2);
+    gram_words_up = gram_words + (2 * K_W)'(3);
+    gram_beats = SEG_BEATS_W'(gram_words_up >> 2);
 
     setup = '0;
     setup.slot = cmd_dma_exp_req.slot;
