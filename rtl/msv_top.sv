@@ -75,6 +75,12 @@ module msv_top
     output logic irq
 );
 
+  // Supported builds
+  if (!((K_MAX == 4) || (K_MAX == 8) || (K_MAX == 16) || (K_MAX == 32))
+      || !((M_MAX == 32) || (M_MAX == 64) || (M_MAX == 128))) begin : g_build_check
+    $fatal(1, "msv_top: K_MAX %0d, M_MAX %0d is not a supported build", K_MAX, M_MAX);
+  end
+
   logic                                           rst_n_sync;
 
   // Control plane

@@ -1130,6 +1130,11 @@ class msv_tb_test_latency extends msv_tb_test;
       t_value = 32;
       cap = 12000;
     end
+
+    // A build below the shape runs the largest one it holds
+    m_value = build_m(m_value);
+    k_value = build_k(k_value);
+    t_value = build_k(t_value);
     env.max_cycles = 20_000 + longint'(count + degenerate_count) * 6000;
   endtask
 

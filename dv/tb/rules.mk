@@ -1,7 +1,7 @@
 # Top-level testbench of msv_top
 
 TB_DIR := dv/tb
-TB_BUILDS := default k8 k16 m32 m64
+TB_BUILDS := default k8 k16 m32 m64 k4
 BUILD ?= default
 
 # A build name ending in "macro" is that shipped build with the RAM wrappers on the macro
@@ -39,7 +39,7 @@ TB_RTL_FILES = $(shell find rtl -name '*.sv' -o -name '*.f')
 
 # Random initial state and assertions in both halves of the build
 TB_COMMON_FLAGS := --assert --x-assign unique --x-initial unique \
-  -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-TIMESCALEMOD
+  -Wno-fatal -Werror-USERFATAL -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-UNUSEDSIGNAL -Wno-TIMESCALEMOD
 
 # The model's C must not be contracted
 TB_VERILATOR_FLAGS := --cc --exe --timing $(TB_COMMON_FLAGS) \
