@@ -2,7 +2,7 @@
 SHELL := /bin/bash
 .DEFAULT_GOAL := help
 
-BUILDS := default k8 k16 m32 m64
+BUILDS := default k8 k16 m32 m64 k4
 CHECKERS := $(sort $(wildcard rtl/*/msv_*_chk.sv))
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -74,7 +74,7 @@ ELAB_CHECKS := proc; opt_clean; check -assert; \
 # constant there and not an undriven net. slang's own analysis reports such a variable.
 ELAB_UNASSIGNED = $(SLANG) -q --top msv_top -f rtl/builds/msv_$*.f -Werror=unassigned-variable
 
-elab: $(addprefix elab-,$(ELAB_FLAT_BUILDS) $(ELAB_MODULE_BUILDS))
+elab: $(addprefix elab-,$(ELAB_FLAT_BUILDS) $(ELAB_MODULE_BUILDS)) elab-reject
 
 $(addprefix elab-,$(ELAB_FLAT_BUILDS)): elab-%: FORCE
 	@mkdir -p build/elab
@@ -89,6 +89,26 @@ $(addprefix elab-,$(ELAB_MODULE_BUILDS)): elab-%: FORCE
 	python3 dv/elab/module_script.py rtl/builds/msv_$*.f msv_top build/elab/$* > build/elab/$*.ys
 	$(YOSYS) -q -l build/elab/$*.log -s build/elab/$*.ys
 	@echo "elab $*: $$(grep -o 'elaborated [0-9]* modules' build/elab/$*.log | tail -1), no latch, loop or bad driver"
+
+# Unsupported build parameters must stop slang, Verilator and Yosys at msv_top's check
+ELAB_REJECT := 12:128 8:48
+ELAB_REJECT_TEXT := is not a supported build
+
+elab-reject: FORCE
+	@mkdir -p build/elab/reject
+	@status=0; for pair in $(ELAB_REJECT); do \
+	  k=$${pair%%:*}; m=$${pair##*:}; dir=build/elab/reject/k$${k}_m$${m}; mkdir -p $$dir; \
+	  printf '+define+MSV_M_MAX=%s\n+define+MSV_K_MAX=%s\n-f rtl/msv_files.f\n' $$m $$k > $$dir/build.f; \
+	  $(SLANG) -q --top msv_top -f $$dir/build.f > $$dir/slang.log 2>&1 && status=1; \
+	  $(VERILATOR) --lint-only -Wno-fatal -Werror-USERFATAL -Wno-lint -Wno-style --top-module msv_top \
+	    -f $$dir/build.f > $$dir/verilator.log 2>&1 && status=1; \
+	  $(YOSYS) -q -l $$dir/yosys.log -p "read_slang -f $$dir/build.f --top msv_top" > /dev/null 2>&1 && status=1; \
+	  for tool in slang verilator yosys; do \
+	    if grep -q "$(ELAB_REJECT_TEXT)" $$dir/$$tool.log; then \
+	      echo "elab-reject: K_MAX $$k M_MAX $$m stops $$tool"; \
+	    else echo "elab-reject: K_MAX $$k M_MAX $$m not stopped by the check in $$tool ($$dir/$$tool.log)"; status=1; fi; \
+	  done; \
+	done; exit $$status
 
 # Tests
 test:
