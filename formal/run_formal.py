@@ -15,6 +15,7 @@ ROOT = HERE.parent
 # (folder, harness, task), longest first so the workers finish together
 JOBS = [
     ("stages", "gram", "latency"),
+    ("stages", "dc", "latency"),
     ("cmd", "fetch", "bmc"),
     ("cmd", "admit", "sched"),
     ("cmd", "admit", "admit"),
@@ -26,22 +27,27 @@ JOBS = [
     ("cmd", "calc", "sched"),
     ("cmd", "calc", "cover"),
     ("cmd", "fetch", "cover"),
+    ("stages", "back", "cover"),
+    ("stages", "hh", "cover"),
+    ("stages", "dc", "cover"),
     ("stages", "gram", "cover"),
+    ("stages", "back", "latency"),
+    ("stages", "hh", "latency"),
 ]
 
 # Proofs that stay undecided within the time of CI, run by make formal-open and listed as known
 # issues. They keep their harness, so that a faster engine or a stronger invariant can close them.
 OPEN = [
-    ("stages", "back", "latency"),
+    ("stages", "ubuild", "latency"),
 ]
 
 WORKERS = int(os.environ.get("FORMAL_JOBS", "3"))
 TIMEOUT = os.environ.get("FORMAL_TIMEOUT")
 
-# The Gram proof took 239 to 326 s, so it gets more than the 300 s of the others. It starts
-# first and the rest take about 350 s of solver time on the other two workers, so a run stays
-# within 10 minutes.
-LIMITS = {("stages", "gram", "latency"): 540}
+# The Gram proof took 239 to 326 s and the D&C proof 161 s, so they get more than the 300 s of
+# the others and start first. The rest take about 400 s of solver time on the third worker,
+# so a run stays within 10 minutes.
+LIMITS = {("stages", "gram", "latency"): 540, ("stages", "dc", "latency"): 420}
 
 
 def limit(job):
