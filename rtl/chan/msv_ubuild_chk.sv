@@ -93,6 +93,12 @@ module msv_ubuild_chk
         )
     );
 
+  a_done_not_late :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && (32'(cycles) == lat_ub(
+      32'(job.m), 32'(job.k), 32'(job.t)
+  )) |-> ub_cmd_done)
+  else $error("%m: no done at the table latency");
+
   a_done_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
     ub_cmd_done |-> (32'(writes) == (!job.out_mask[OUT_U] ? 0 : job.u_int16 ? 32'(job.t) * ((32'(job.m) + 1) >> 1) + 4
