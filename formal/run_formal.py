@@ -30,6 +30,7 @@ JOBS = [
     ("stages", "back", "cover"),
     ("stages", "hh", "cover"),
     ("stages", "dc", "cover"),
+    ("stages", "ubuild", "cover"),
     ("stages", "gram", "cover"),
     ("stages", "back", "latency"),
     ("stages", "hh", "latency"),

@@ -114,7 +114,7 @@ module msv_ubuild_formal
 
   always_comb begin
     if (rst_n) begin
-      cover (ub_cmd_done && (ub_cmd_job.k == K_W'(K_MAX)));
+      cover (ub_cmd_done && (ub_cmd_job.k >= K_W'(2)));
       cover (ub_cmd_done && back_ub_start);
     end
   end

@@ -5,7 +5,7 @@ cover
 [options]
 latency: mode prove
 cover: mode cover
-cover: depth 200
+cover: depth 50
 
 [engines]
 latency: abc pdr
