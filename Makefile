@@ -59,14 +59,14 @@ lint-format:
 	done; exit $$status
 
 # Elaboration
-# read_slang flattens a design into one module. The K_MAX 8 and 16 builds are elaborated
+# read_slang flattens a design into one module. The K_MAX 4, 8 and 16 builds are elaborated
 # that way, so their checks see the nets and loops between units. A whole K_MAX 32 build
 # needs 13 GB flattened, so those builds are checked module by module instead: each module
 # without parameters is elaborated once as its own top, its parents see it as a blackbox of
 # its own header, and a module with parameters is elaborated inside each parent. A loop
 # through a blackbox is not seen there, and the flattened builds of the same structure find
 # it (doc/verification.rst, section Elaboration).
-ELAB_FLAT_BUILDS := k16 k8
+ELAB_FLAT_BUILDS := k16 k8 k4
 ELAB_MODULE_BUILDS := default m32 m64
 ELAB_CHECKS := proc; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
