@@ -139,7 +139,7 @@ column in cycle out_start, so the first beat is read one cycle later.
 
 .. code-block:: text
 
-   sorted    = 2 + S                   S = 3, 5, 8 for LANES = 8, 16, 32
+   sorted    = 2 + S                   S = 2, 3, 5, 8 for LANES = 4, 8, 16, 32
    first     = max(sorted, K + 6)
    period    = max(T, 17 + 2 ceil(log2 K), K + 1)
    out_start = max(first + (K - 1) period, sorted + 17 + T)

@@ -1,5 +1,5 @@
 # Schedule table of every tested build, generated into doc/schedule_table.rst
-SCHED_BUILDS := default k8 k16 m32 m64
+SCHED_BUILDS := default k8 k16 m32 m64 k4
 
 .PHONY: schedule
 schedule:
