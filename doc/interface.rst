@@ -92,6 +92,72 @@ every signal of AXI4 (``axi_awid``, ``axi_awaddr``, ``axi_awlen``,
 ``axi_wready``, ``axi_bid``, ``axi_bresp``, ``axi_bvalid``, ``axi_bready``
 and the same for AR and R).
 
+Build parameters
+----------------
+
+Two build parameters size the block. They are set with the defines
+``MSV_M_MAX`` and ``MSV_K_MAX``, and the BUILD register reports them
+together with the lane count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``M_MAX``
+     - 32, 64, 128
+     - Largest number of antennas M of a job
+   * - ``K_MAX``
+     - 4, 8, 16, 32
+     - Largest number of layers K of a job, and the number of FP lanes
+       (LANES) of msv_hh, msv_back and msv_ubuild
+
+msv_top stops elaboration with a ``$fatal`` for any other value, and
+slang, Verilator and Yosys all stop there (``make elab-reject`` checks
+K_MAX 12 and M_MAX 48). Each tested build has a file list in
+``rtl/builds``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - M_MAX
+     - K_MAX
+     - Status
+   * - ``default``
+     - 128
+     - 32
+     - shipped
+   * - ``k16``
+     - 128
+     - 16
+     - shipped
+   * - ``k8``
+     - 128
+     - 8
+     - shipped
+   * - ``m64``
+     - 64
+     - 32
+     - shipped
+   * - ``m32``
+     - 32
+     - 32
+     - shipped
+   * - ``k4``
+     - 32
+     - 4
+     - verification build, not shipped
+
+The shipped builds cover K_MAX 8 to 32 and M_MAX 32 to 128, the tested
+range of the block. They are linted, elaborated and run in
+the ``ci`` tier of the regression. The K_MAX 4 build meets its own schedule
+table and is where the stage latency proofs and the first end-to-end runs
+are made. It is linted and runs in the ``full`` tier only, and it is
+neither synthesized nor measured for coverage. The other combinations of
+the values above elaborate but are not tested.
+
 Clock and reset
 ---------------
 

@@ -131,12 +131,20 @@ Synthesis and layout
 
 Formal proofs
 
-* Of the stage sequencers only msv_gram has a latency proof (unbounded,
-  ``abc pdr``). The msv_back proof at K_MAX 8 was undecided after 1,200 s
-  and runs in ``make formal-open`` only. msv_hh, msv_dc and msv_ubuild
-  have no harness. K_MAX 4 is not a shipped build, and there the table
-  falls back to the 32-lane values of ``lat_hh`` and ``lat_back``, which is
-  why the msv_back harness runs at K_MAX 8.
+* The msv_ubuild latency proof (``abc pdr``, datapath cut away, K_MAX 4)
+  is undecided after 1,200 s and runs in ``make formal-open`` only. A bounded check to
+  two jobs (370 cycles) with ``abc bmc3`` took over a second a cycle and
+  was stopped. The other four stage sequencers have unbounded latency
+  proofs at K_MAX 4 only, with their datapath cut away, and none at the
+  shipped values of K_MAX.
+* The cover tasks of ``make formal`` reach a hand-off of K = 2 or more
+  for msv_hh and msv_back and only of K = 1 for msv_dc, whose first merge
+  level lies about 200 cycles deep. A K = K_MAX hand-off was reached once
+  outside CI for msv_hh (step 227, 6 minutes) and msv_back (step 79,
+  7 minutes).
+* K_MAX 4 is a verification build, not shipped. Its top-level runs
+  (single, random and latency) are in the ``full`` tier, and it is linted
+  and elaborated but has no coverage or synthesis run.
 * That the hand-off bank a stage writes is free at its start has no proof
   of its own. It rests on the admission proof and the stage latencies.
 * Every job retires is proven as safety only (the job keeps its slot

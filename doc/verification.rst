@@ -335,7 +335,8 @@ descriptors into the memory model, rings the doorbell over APB, and lets
 the firmware helpers collect the completion records. The scoreboard then
 checks each record and the exports in memory against the reference model.
 
-The same sources build against every shipped build. The build's limits
+The same sources build against every shipped build and the ``k4``
+verification build. The build's limits
 come from ``msv_pkg`` (M_MAX, K_MAX, LANES), the reference model is set to
 them with ``msv_model_set_build`` before the first job, and the schedule
 comes from ``msv_sched_pkg`` of that build, so nothing in the testbench
@@ -521,19 +522,19 @@ watchdog (``+MAX_CYCLES``) ends a hung run as a failure. A test prints one
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on five harnesses, each of which wraps one
-unit with free inputs, and ``make formal-open`` on a sixth whose proof is
-still open. Assumptions restrict the inputs to what the
+``make formal`` runs SymbiYosys on nine harnesses, each of which wraps one
+unit with free inputs, and ``make formal-open`` runs the one proof that is
+still open, the latency of msv_ubuild. Assumptions restrict the inputs to what the
 neighbouring units can drive: responses only to accepted requests, a head
 that holds its descriptor until it is taken, a time that counts up by one,
 job parameters that passed the admission check, and a stage start only on
 a free stage. The control harnesses in ``formal/cmd`` run at K_MAX = 4 and
-M_MAX = 8. The stage harnesses in ``formal/stages`` run at K_MAX = 4 for
-msv_gram and at K_MAX = 8 for msv_back, because the schedule table has
-entries for 8, 16 and 32 lanes only (see Reductions below).
+M_MAX = 8. The stage harnesses in ``formal/stages`` run at K_MAX = 4, the
+msv_gram one at M_MAX = 8 and the others at M_MAX = 32, the values of the
+``k4`` build.
 
 A proof is either unbounded or bounded. An unbounded proof holds in every
-reachable state. We get it by k-induction (``smtbmc yices`` in prove mode,
+reachable state. We get it by k-induction (``smtbmc yices`` or ``smtbmc bitwuzla`` in prove mode,
 where k is the induction depth) with helper invariants written as further
 assertions, or by ``abc pdr``, which finds its own invariant. A bounded
 proof (``abc bmc3``) holds for every input sequence of the stated number of
@@ -573,6 +574,24 @@ because its guard is never true.
        its job on exactly ``lat_gram(M, K)`` cycles after its start, never
        earlier and never later, for every M and K of the build
      - unbounded, ``abc pdr``
+   * - ``hh latency``
+     - With the lanes, the scalar chain, the store and the operators cut
+       away, msv_hh hands its job on exactly ``lat_hh(K)`` cycles after its
+       start, for every K of the build
+     - unbounded, 2-induction
+   * - ``dc latency``
+     - With the solver, vector unit, operator sets and banks cut away,
+       each of the two D&C engines hands its job on exactly
+       ``lat_dc(K, iters)`` cycles after its start, for every K and iters
+       of the build, and the stage's hand-off then carries a job of that
+       engine
+     - unbounded, 1-induction
+   * - ``back latency``
+     - With the sort, the singular values, the row lanes, the lane store
+       and the operators cut away, msv_back hands its job on exactly
+       ``lat_back(K, T)`` cycles after its start, for every K and T of the
+       build
+     - unbounded, 2-induction
    * - ``fetch bmc``
      - A head register holds exactly the last descriptor taken for its ring
        until its decision, the job slots taken cover every head and every
@@ -637,11 +656,50 @@ equal to the harness copy of the descriptor. Two copies of the latency
 multipliers on two registers cost the solver minutes a cycle, while the
 same cells on one register merge.
 
-Of the stage sequencers, only msv_gram is proven (``gram latency``). Its
-harness counts the cycles from the start pulse and asserts that the
-hand-off comes exactly at ``lat_gram``. The lanes and converters stay in
-the model, but the hand-off does not depend on them, so ``abc pdr`` sees
-only the issue counters, the row control pipeline and the drain counter.
+Each stage harness counts the cycles from the start pulse and asserts
+that the hand-off comes exactly at the table latency, never earlier and
+never later. A stage takes its next job in the cycle it hands one on at
+the earliest, as msv_cmd guarantees, and the harness assumes no more of
+msv_cmd than that and parameters that passed the admission check. The
+table latency is a constant table over the job parameters, built at
+elaboration from the ``msv_sched_pkg`` function, so the solver never
+sees the multipliers of the function.
+
+A latency proof is about a sequencer, so the datapath is cut away. The
+``.sby`` script names the datapath modules with ``--blackboxed-module``
+and ``cutpoint -blackbox`` turns every output of such an instance into a
+free input. A proof that holds with free outputs holds for every value
+the datapath can produce, so the cut can only make a proof fail, never
+pass wrongly. msv_gram keeps its lanes, because its hand-off is already
+out of their cone and ``abc pdr`` sees only the issue counters, the row
+control pipeline and the drain counter.
+
+The msv_hh, msv_dc and msv_back proofs are k-inductions with helper
+invariants, each also an assertion of the task, which tie the
+sequencer's state to the harness count. For msv_hh the prologue counter
+equals the count less one, and within step s the step cycle equals the
+count less the cycles of the prologue and of steps 0 to s − 1. For each
+D&C engine the count equals the first cycle of the current phase plus
+the phase's step, where the first cycle is a function of K, iters, the
+merge level and the iteration, the tree phases hold their step as tree
+level times sub-step length plus sub-step, and the two engines never have
+the same cycles left, which msv_cmd's admission guarantees. For msv_back
+the schedule registers that the stage forms in its first four cycles
+(pass period, first pass, pass span, output start, done cycle) equal
+their values for the job's K and T from the cycle after they are written.
+Without such invariants ``abc pdr`` learns the counters a cycle at a
+time. On msv_back at K_MAX = 8 with its whole datapath it was still open
+after 1,200 s in an earlier run of ``make formal-open``. With the datapath
+cut at K_MAX = 4 it had reached frame 46 of the 81 cycles of the longest
+job after two minutes, and on msv_hh frame 111 of 226 after one minute,
+when we stopped both in favour of the inductions. The D&C proof runs on
+bitwuzla at depth 1, because yices at depth 2 took 9.5 minutes for the
+induction step and bitwuzla at depth 1 took 2.6 minutes, both on a loaded
+machine. Boolector at depth 1 had not finished after 4 minutes.
+
+msv_ubuild has a harness (``ubuild latency``, ``abc pdr``, with the adder
+tree, the operators and the RAMs cut away) that is still open, and it
+runs in ``make formal-open`` (see What is not proven).
 
 Bounded tasks and their depth
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -681,12 +739,14 @@ Reductions
   bounded proofs.
 * Tags are assumed distinct for the two followed decisions, which is the
   data independence argument above.
-* K_MAX = 4 is not a shipped build. At four lanes ``lat_hh`` and
-  ``lat_back`` fall back to the values of 32 lanes (five tree levels and
-  eight sort cycles), and msv_back at K_MAX = 4 hands a K = 1 job on at 27
-  cycles against a table value of 33. The msv_back harness therefore runs
-  at K_MAX = 8, the smallest shipped build, and one for msv_hh would have
-  to as well. msv_ubuild does not elaborate below eight lanes.
+* The stage proofs run at K_MAX = 4, a verification build that is not
+  shipped (Interface, section Build parameters). Its schedule table is
+  its own, and the top-level runs of the ``k4`` build check it against
+  the model. The sequencers have the same structure on every build, and
+  only their counter ranges and the constants of the latency functions
+  change with K_MAX, but the proofs say nothing about the other builds.
+* The datapath modules of each stage harness are cut away, see Latency
+  above.
 * The control proofs stop at the unit boundary. The environment of each
   harness is given by assumptions, and the composition (fetch, admission,
   calculator, job table) is an argument written here, not a proof.
@@ -694,11 +754,13 @@ Reductions
 What is not proven
 ~~~~~~~~~~~~~~~~~~
 
-* The latencies of msv_hh, msv_dc, msv_back and msv_ubuild have no formal
-  proof. ``abc pdr`` on msv_back at K_MAX = 8 was still open after
-  1,200 s in ``make formal-open``, which runs outside CI and fails on it,
-  and msv_hh, msv_dc and msv_ubuild have no harness. Their hand-off at the table latency is checked in
-  simulation by the stage checkers and by msv_cmd_chk.
+* The latency of msv_ubuild has no formal proof. ``abc pdr`` on its
+  harness was still open after 1,200 s of wall clock (frame 32, 594 s of
+  solver time on a loaded machine), run alone with the 1,200 s limit of
+  ``make formal-open``, which runs outside CI and fails on it. Its issue counters, control
+  pipeline and export packing overlap from one pass to the next, and no
+  helper invariants were written for them. Its hand-off at the table latency is
+  checked in simulation by msv_ubuild_chk and msv_cmd_chk.
 * That the hand-off bank a stage writes is free when it starts has no
   formal proof of its own. It follows from the reservations that
   ``admit admit`` checks to depth 20 and from the exact stage latencies.
@@ -710,9 +772,10 @@ What is not proven
 Results
 ~~~~~~~
 
-``make formal`` runs the thirteen tasks three at a time (``FORMAL_JOBS``
+``make formal`` runs its twenty tasks three at a time (``FORMAL_JOBS``
 sets another number) and gives each one 300 s, except ``gram latency``,
-which gets 540 s because it took between 239 and 326 s in four runs
+which gets 540 s because it took between 239 and 326 s in four runs, and
+``dc latency``, which gets 420 s because it took 161 s on a loaded machine
 (``FORMAL_TIMEOUT`` sets one limit for all). A
 time-out, an error, an undecided induction or any status other than PASS
 fails the task, and the runner stops the solvers of a task that times out.
@@ -720,7 +783,11 @@ It prints the kind, engine, status and time of every task and a closing
 count, and ``make cmd-formal`` runs the tasks of ``formal/cmd`` alone. With
 ``FORMAL_TIMEOUT=20`` five of the eleven tasks of ``make cmd-formal``
 report TIMEOUT and the target fails. The run below was made on the shared
-machine at a load of 3 to 10 on eight cores and took 326 s of wall clock.
+machine at a load of about 33 on eight cores and took 540 s of wall
+clock. ``gram latency`` timed out there at its 540 s limit. Its harness and
+RTL did not change, and the AIGER model it hands to ``abc pdr`` is
+byte for byte the one of the run before the K_MAX 4 changes, which passed
+in 326 s at a load of 3 to 10.
 
 .. list-table::
    :header-rows: 1
@@ -733,53 +800,58 @@ machine at a load of 3 to 10 on eight cores and took 326 s of wall clock.
    * - ``gram latency``
      - unbounded
      - ``abc pdr``
+     - TIMEOUT
+     - 540 s
+   * - ``dc latency``
+     - unbounded, k = 1
+     - ``smtbmc bitwuzla``
      - PASS
-     - 326 s
+     - 99 s
    * - ``fetch bmc``
      - bounded, depth 16
      - ``abc bmc3``
      - PASS
-     - 41 s
+     - 131 s
    * - ``admit sched``
      - bounded, depth 10
      - ``abc bmc3 -c``
      - PASS
-     - 89 s
+     - 187 s
    * - ``admit admit``
      - bounded, depth 20
      - ``abc bmc3``
      - PASS
-     - 52 s
-   * - ``jobs order``
-     - unbounded, k = 4
-     - ``smtbmc yices``
-     - PASS
-     - 32 s
-   * - ``jobs release``
-     - unbounded, k = 4
-     - ``smtbmc yices``
-     - PASS
-     - 11 s
-   * - ``jobs deadline``
-     - unbounded, k = 4
-     - ``smtbmc yices``
-     - PASS
-     - 6 s
-   * - ``calc sched``
-     - unbounded, k = 8
-     - ``smtbmc yices``
-     - PASS
-     - 76 s
+     - 152 s
    * - ``admit cover``
      - cover, depth 20
      - ``smtbmc yices``
      - PASS
-     - 20 s
+     - 36 s
    * - ``jobs cover``
      - cover, depth 12
      - ``smtbmc yices``
      - PASS
-     - 18 s
+     - 29 s
+   * - ``jobs order``
+     - unbounded, k = 4
+     - ``smtbmc yices``
+     - PASS
+     - 52 s
+   * - ``jobs release``
+     - unbounded, k = 4
+     - ``smtbmc yices``
+     - PASS
+     - 23 s
+   * - ``jobs deadline``
+     - unbounded, k = 4
+     - ``smtbmc yices``
+     - PASS
+     - 13 s
+   * - ``calc sched``
+     - unbounded, k = 8
+     - ``smtbmc yices``
+     - PASS
+     - 169 s
    * - ``calc cover``
      - cover, depth 8
      - ``smtbmc yices``
@@ -790,8 +862,38 @@ machine at a load of 3 to 10 on eight cores and took 326 s of wall clock.
      - ``smtbmc yices``
      - PASS
      - 3 s
+   * - ``back cover``
+     - cover, depth 40
+     - ``smtbmc yices``
+     - PASS
+     - 11 s
+   * - ``hh cover``
+     - cover, depth 90
+     - ``smtbmc yices``
+     - PASS
+     - 6 s
+   * - ``dc cover``
+     - cover, depth 40
+     - ``smtbmc yices``
+     - PASS
+     - 6 s
+   * - ``ubuild cover``
+     - cover, depth 50
+     - ``smtbmc yices``
+     - PASS
+     - 6 s
    * - ``gram cover``
      - cover, depth 60
+     - ``smtbmc yices``
+     - PASS
+     - 4 s
+   * - ``back latency``
+     - unbounded, k = 2
+     - ``smtbmc yices``
+     - PASS
+     - 2 s
+   * - ``hh latency``
+     - unbounded, k = 2
      - ``smtbmc yices``
      - PASS
      - 2 s
@@ -803,7 +905,14 @@ record with DEADLINE_MISS leave in cycle 8, and a ninth decision goes into
 a reused slot in cycle 10. The
 calculator gives a schedule for M = 8 and K = 4, and schedules in two
 consecutive cycles. msv_gram hands on a job of M = 8 and K = 4 in cycle 28
-and takes a new job in the cycle it hands on another. The cover tasks do
+and takes a new job in the cycle it hands on another. The stage cover
+tasks reach a hand-off of K = 2 or more (msv_hh in step 78, msv_back in
+step 33, msv_ubuild in step 28) and a new start in a hand-off cycle for
+every stage. The msv_dc cover reaches a hand-off of each engine only for
+K = 1 (step 14), because the first merge level ends about 200 cycles in.
+Outside CI a cover run to depth 240 reached a K = 4 hand-off of msv_hh in
+step 227 after 6 minutes, and one to depth 100 reached a K = 4 hand-off of
+msv_back in step 79 after 7 minutes. The cover tasks do
 not reach a record sent from a reused slot, which needs about 30 cycles,
 but the induction proofs hold in every reachable state, reused slots
 included.
@@ -815,6 +924,12 @@ retire pointer skipping a slot after the sixth decision in msv_cmd_jobs,
 ``jobs order`` ended undecided, because its 4-cycle base case cannot reach
 a sixth decision and the queue shape invariant failed in the induction
 step, and the runner counts that as a failure.
+
+For the stage proofs we made the harness's latency table one cycle longer
+for one K in a scratch copy. ``back latency`` (K = 1) then failed in its
+induction step on the invariant of the done cycle, and ``hh latency``
+(K = 3) on the hand-off assertion. Both ended undecided, which the runner
+counts as a failure.
 
 Assertions in the testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -848,6 +963,22 @@ every simulation.
      - msv_gram
      - The hand-off comes exactly ``lat_gram`` cycles after the start,
        neither earlier nor later.
+   * - ``rtl/hh/msv_hh_chk.sv``
+     - msv_hh
+     - The hand-off comes exactly ``lat_hh`` cycles after the start
+       (``a_done_on_time``, ``a_done_not_late``).
+   * - ``rtl/dc/msv_dc_engine_chk.sv``
+     - msv_dc_engine
+     - Each engine is done exactly ``lat_dc`` cycles after its start and
+       never overdue (``a_done_on_time``, ``a_done_in_time``).
+   * - ``rtl/back/msv_back_chk.sv``
+     - msv_back
+     - The hand-off comes exactly ``lat_back`` cycles after the start and
+       never without a job (``a_latency``, ``a_no_stray_handoff``).
+   * - ``rtl/chan/msv_ubuild_chk.sv``
+     - msv_ubuild
+     - Done comes exactly ``lat_ub`` cycles after the start
+       (``a_done_latency``, ``a_done_not_late``).
    * - ``rtl/ctrl/msv_cmd_chk.sv``
      - msv_cmd
      - The properties of the fetch and admit harnesses, and the rest listed
@@ -1455,7 +1586,13 @@ Yosys reads a build with ``read_slang``, runs ``proc`` and ``check
 loop, a net with more than one driver and a net that is read but never
 driven. ``read_slang`` flattens a design into one module by itself, so
 whatever it elaborates as one top is checked across module boundaries.
-The K_MAX 8 and 16 builds are elaborated whole in this way (2.4 and 5.0 GB).
+The K_MAX 4, 8 and 16 builds are elaborated whole in this way (2.4 GB at
+K_MAX 8 and 5.0 GB at K_MAX 16; K_MAX 4 took 34 s of CPU).
+
+``make elab-reject`` writes file lists for K_MAX 12 with M_MAX 128 and for
+K_MAX 8 with M_MAX 48 and runs slang, Verilator (with ``-Wno-fatal``, as
+the testbench builds do) and Yosys on each. It passes only when every tool
+fails and its log holds the message of msv_top's build check.
 
 A whole K_MAX 32 build needs 12 to 13 GB flattened, because the two D&C
 engines each carry 32 copies of three lane modules, and ``read_slang

@@ -41,8 +41,11 @@ dominant columns.
   to nearest even, subnormals flushed), correctly rounded divide, reciprocal
   and square root, all fully pipelined.
 - FP32 or block-scaled int16 U export, Gram export for zero-forcing detection.
-- Build parameters M_MAX (32, 64, 128) and K_MAX (8, 16, 32), one .f file list
-  per tested build in `rtl/builds/`.
+- Build parameters M_MAX (32, 64, 128) and K_MAX (4, 8, 16, 32), one .f file
+  list per tested build in `rtl/builds/`. The shipped builds `default`
+  (M_MAX 128, K_MAX 32), `k16`, `k8`, `m64` and `m32` cover K_MAX 8 to 32,
+  and `k4` (M_MAX 32, K_MAX 4) is a verification build for the stage proofs
+  and the first end-to-end runs. Any other value stops elaboration.
 
 ## Layout
 
@@ -53,7 +56,7 @@ dominant columns.
 | `doc/` | specification (`interface.rst`, `pipeline.rst`, `numerics.rst`, `schedule.rst`, the stage listings `ops_*.rst`), design review, test plan, verification, known issues |
 | `syn/` | ASAP7 synthesis and timing flow, per unit or whole |
 | `sw/` | C register header |
-| `formal/` | SymbiYosys proofs of msv_cmd at K_MAX = 4 and of the msv_gram and msv_back sequencers |
+| `formal/` | SymbiYosys proofs of msv_cmd and of the five stage sequencers, at K_MAX = 4 |
 
 ## Running
 
@@ -82,14 +85,14 @@ LAPACK-backed `svd` and `eigh`, so SciPy is not needed.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every tested build, Verible format check of `rtl/` |
-| `make elab` | slang and Yosys: no latch, loop, undriven or multiply driven net (K_MAX 8 and 16 flattened, K_MAX 32 builds module by module) |
+| `make elab` | slang and Yosys: no latch, loop, undriven or multiply driven net (K_MAX 4, 8 and 16 flattened, K_MAX 32 builds module by module), and `make elab-reject`, which checks that K_MAX 12 and M_MAX 48 stop slang, Verilator and Yosys |
 | `make test` | unit tests, model tests and the `ci` tier of the top-level regression |
 | `make test-full` | both tiers of the unit and top-level lists |
 | `make coverage` | merges the coverage data of the instrumented runs of `make test COVERAGE=1` and checks 90% of lines and branches per unit and every test-plan cover point |
-| `make formal` | every SymbiYosys task: unbounded proofs of the msv_cmd job table, the schedule calculator and the msv_gram sequencer, bounded proofs of fetch and admission, cover tasks |
-| `make formal-open` | proofs still undecided within the time of CI, outside CI |
+| `make formal` | every SymbiYosys task: unbounded proofs of the msv_cmd job table, the schedule calculator and the msv_gram, msv_hh, msv_dc and msv_back sequencers, bounded proofs of fetch and admission, cover tasks |
+| `make formal-open` | proofs still undecided within the time of CI (the msv_ubuild sequencer), outside CI |
 | `make mutants` | the mutant table against its catching tests |
-| `make tb-build BUILD=<build>` | top-level testbench of one build (default, k8, k16, m32, m64, and each with the suffix `macro` for the RAM macro models) |
+| `make tb-build BUILD=<build>` | top-level testbench of one build (default, k8, k16, m32, m64, k4, and each with the suffix `macro` for the RAM macro models) |
 | `make tb-run BUILD=<build> TEST=<name> SEED=<n>` | one top-level test |
 | `make schedule` | regenerates `doc/schedule_table.rst` |
 | `make synth UNIT=<module>` | ASAP7 synthesis and timing of one unit |
