@@ -1323,6 +1323,14 @@ build, and the ``drain_*`` shapes on the K_MAX 16 build. In
 ``dv/regress.list`` the ``full`` tier holds the seven default-build D&C
 groups (section Decisions).
 
+The ``k4`` build (K_MAX 4, M_MAX 32) runs ``single``, ``random`` with 12
+jobs and ``latency`` in the ``full`` tier only, because it is not shipped.
+A cold ``make tb-build BUILD=k4`` (empty compiler cache, two compile jobs)
+took 380 s of CPU (326 s user, 54 s system), and the three runs 2.2 s,
+2.7 s and 3.2 s of CPU, each against the model with every bound checker.
+At K_MAX 4 the latency test runs M = 32, K = 4, T = 4, the largest shape
+the build holds, at 1,905 cycles.
+
 ``make test-full`` runs both tiers of ``dv/regress.list`` and of the
 top-level list, which is everything that CI runs and everything that it
 leaves out.
