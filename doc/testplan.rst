@@ -58,7 +58,9 @@ every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
 ``release_busy`` and ``late_input`` (``mixed_iters`` on the K_MAX 8 and
 default builds). ``random`` runs in tier ``ci`` twice on four rings and
 twice on one ring (``+RINGS=1``) per build, once each with a reset in
-mid-traffic.
+mid-traffic. "Every build" here means the shipped ones. The ``k4``
+verification build (K_MAX 4, M_MAX 32) runs only ``single``, ``random``
+and ``latency``, in tier ``full``.
 
 .. list-table::
    :header-rows: 1
