@@ -137,6 +137,10 @@ Formal proofs
   was stopped. The other four stage sequencers have unbounded latency
   proofs at K_MAX 4 only, with their datapath cut away, and none at the
   shipped values of K_MAX.
+* ``gram latency`` needs about 240 to 350 s of solver CPU. In the latest
+  ``make formal`` run, at a load of about 33 on eight cores, it timed out
+  at its 540 s limit, and 19 of 20 tasks passed. Run alone afterwards it
+  passed in 1,368 s of wall clock. Its model did not change.
 * The cover tasks of ``make formal`` reach a hand-off of K = 2 or more
   for msv_hh and msv_back and only of K = 1 for msv_dc, whose first merge
   level lies about 200 cycles deep. A K = K_MAX hand-off was reached once

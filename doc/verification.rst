@@ -787,7 +787,8 @@ machine at a load of about 33 on eight cores and took 540 s of wall
 clock. ``gram latency`` timed out there at its 540 s limit. Its harness and
 RTL did not change, and the AIGER model it hands to ``abc pdr`` is
 byte for byte the one of the run before the K_MAX 4 changes, which passed
-in 326 s at a load of 3 to 10.
+in 326 s at a load of 3 to 10. Run alone right after, with a 1,500 s
+limit, it passed in 1,368 s of wall clock and 346 s of CPU.
 
 .. list-table::
    :header-rows: 1
