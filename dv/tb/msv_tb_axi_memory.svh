@@ -47,7 +47,10 @@ class msv_tb_write_burst;
   int beats;
   int beat;
   longint unsigned ready_cycle;
+  longint unsigned aw_cycle;
+  longint unsigned first_beat_cycle;
   longint unsigned last_beat_cycle;
+  longint unsigned b_cycle;
   bit [1:0] resp;
   int owners[$];
 endclass
@@ -144,6 +147,11 @@ class msv_tb_axi_memory;
   int cycles_out_of_reset;
   int read_bursts;
   int write_bursts;
+  int write_responses;
+  int writes_outstanding_peak;
+  // Every answered write burst with the cycles of its handshakes, when log_writes is set
+  bit log_writes;
+  msv_tb_write_burst write_log[$];
   int protocol_errors;
 
   function new(virtual msv_tb_axi_if vif, virtual msv_tb_sys_if sys);
@@ -295,6 +303,7 @@ class msv_tb_axi_memory;
     write_beat_strobe.delete();
     write_beat_last.delete();
     responses.delete();
+    write_responses = write_bursts;
     r_valid_driven = 0;
     b_valid_driven = 0;
     ar_ready_driven = 0;
@@ -626,6 +635,7 @@ class msv_tb_axi_memory;
       burst.id = vif.cb.awid;
       burst.addr = vif.cb.awaddr;
       burst.beats = int'(vif.cb.awlen) + 1;
+      burst.aw_cycle = cycle;
       burst.resp = error_response(burst.addr, burst.beats, 1);
       check_attributes("AW", vif.cb.awburst, vif.cb.awsize, vif.cb.awlock, vif.cb.awcache,
                        vif.cb.awprot, vif.cb.awqos, burst.addr, burst.beats);
@@ -637,6 +647,9 @@ class msv_tb_axi_memory;
       if (burst.beats == 16) msv_tb_report::hit("write_burst_16_beats");
       write_addresses.push_back(burst);
       write_bursts++;
+      if (write_bursts - write_responses > writes_outstanding_peak)
+        writes_outstanding_peak = write_bursts - write_responses;
+      if (write_bursts - write_responses > 32) msv_tb_report::hit("writes_outstanding_over_32");
     end
   endfunction
 
@@ -680,6 +693,7 @@ class msv_tb_axi_memory;
       if (strobe != '0 && strobe != '1) msv_tb_report::hit("write_partial_strobe");
 
       // Beats with every strobe low still belong to their export, and so do their responses
+      if (burst.beat == 0) burst.first_beat_cycle = cycle;
       beat_owner = owner.exists(index) ? owner[index] : -1;
       if (beat_owner >= 0) begin
         bit found = 0;
@@ -736,6 +750,9 @@ class msv_tb_axi_memory;
     end
     burst = responses.pop_front();
     b_valid_driven = 0;
+    write_responses++;
+    burst.b_cycle = cycle;
+    if (log_writes) write_log.push_back(burst);
     if (cycle - burst.last_beat_cycle > write_response_latency_max)
       write_response_latency_max = cycle - burst.last_beat_cycle;
     if (burst.resp != RESP_OKAY) log_error(1, burst.addr, burst.beats, burst.resp);

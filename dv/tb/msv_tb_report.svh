@@ -3,7 +3,7 @@
 // Cover points of the test plan as one covergroup, which lands in the coverage data of an
 // instrumented build. The bins follow dv/tb/cover_points.list in order.
 class msv_tb_plan_cover;
-  static string names[71] = '{
+  static string names[73] = '{
       "outcome_ok",
       "outcome_param_error",
       "outcome_release_conflict",
@@ -74,7 +74,9 @@ class msv_tb_plan_cover;
       "write_burst_16_beats",
       "write_partial_strobe",
       "reads_outstanding_16",
-      "read_interleave"
+      "read_interleave",
+      "writes_outstanding_over_32",
+      "export_place_wait"
   };
 
   covergroup plan_points with function sample(int point);
@@ -150,6 +152,8 @@ class msv_tb_plan_cover;
       bins write_partial_strobe = {68};
       bins reads_outstanding_16 = {69};
       bins read_interleave = {70};
+      bins writes_outstanding_over_32 = {71};
+      bins export_place_wait = {72};
     }
   endgroup
 
