@@ -26,6 +26,10 @@ endclass
 // W = 16 + 7 x 16 = 128 > 120. The other shapes reach fewer cycles, because no schedule
 // makes more than one long U and one Gram export ready at once. The test reports the
 // margin and the observed response against the old reservation end.
+//
+// u_m36 runs at WRITE_ALLOW 448, so its own share of five bursts holds the victim back
+// instead: its 17 bursts need four response latencies of at least 438 cycles, past the old
+// end at Tv + 1,008 + 448 less 3 and inside the new one at Tv + 1,904 + 448 less 3.
 class msv_tb_test_drain extends msv_tb_test;
   string shape;
   int unsigned allow = 64;
@@ -35,6 +39,7 @@ class msv_tb_test_drain extends msv_tb_test;
     super.new(env);
     this.shape = shape;
     must_prove = (shape == "sv_t7");
+    if (shape == "u_m36") allow = 448;
   endfunction
 
   // Responses come 10 to 4 cycles inside WRITE_ALLOW (the model adds one cycle)
@@ -118,6 +123,16 @@ class msv_tb_test_drain extends msv_tb_test;
     return state.earliest_release(victim, target);
   endfunction
 
+  // Lower bound of the victim's last response from Tv through its own share of five bursts.
+  // Burst j + 5 is granted only after the response of burst j, and every response comes at
+  // least allow - 10 cycles after its last beat, so the last of N bursts is answered no
+  // earlier than ceil(N/5) such latencies after Tv.
+  function longint share_chain(msv_tb_job victim);
+    int bursts;
+    bursts = msv_tb_schedule::export_bursts(victim, victim_bank());
+    return longint'((bursts + 4) / 5) * (longint'(allow) - 10);
+  endfunction
+
   // Beats that must pass on the write port from Tv until the victim's last beat
   function int window_beats(msv_tb_job victim, msv_tb_drain_writer writers[$], longint tv);
     int victim_sizes[$];
@@ -170,6 +185,7 @@ class msv_tb_test_drain extends msv_tb_test;
     longint old_bound;
     longint new_bound;
     longint last_response;
+    longint share_window;
     bit answered;
     string verdict;
 
@@ -245,6 +261,12 @@ class msv_tb_test_drain extends msv_tb_test;
                            "%s: a window of %0d beats does not force the old bound over",
                            shape, window));
     end
+    share_window = share_chain(victim);
+    if (shape == "u_m36") begin
+      msv_tb_report::check(share_window > old_bound - 3, $sformatf(
+                           "%s: the share chain reaches Tv + %0d, not past the old end Tv + %0d less 3",
+                           shape, share_window, old_bound));
+    end
 
     env.firmware.post(jobs);
     env.wait_records(last_finish(jobs) - env.now() + 30_000);
@@ -274,10 +296,12 @@ class msv_tb_test_drain extends msv_tb_test;
     msv_tb_report::note($sformatf(
                         "%s: last victim response at Tv + %0d, %s the old reservation end Tv + %0d less 3, new end Tv + %0d",
                         shape, last_response - tv, verdict, old_bound, new_bound));
-    if (window > 112 * old_turns + 8) begin
+    if (window > 112 * old_turns + 8 || share_window > old_bound - 3) begin
       msv_tb_report::check(last_response > tv + old_bound - 3, $sformatf(
                            "%s: last response at Tv + %0d, before the lower bound Tv + %0d",
-                           shape, last_response - tv, window + allow - 11));
+                           shape, last_response - tv,
+                           (share_window > window + allow - 11) ? share_window :
+                           window + allow - 11));
     end
   endtask
 endclass
@@ -525,16 +549,15 @@ class msv_tb_test_write_allow_change extends msv_tb_test;
   endtask
 endclass
 
-// A timebase jump right after a stopped export's reservation end F. Write responses come back
-// only after a long stall, so an older export of the victim's bank still holds the bank's
-// whole share of the write tracker, and the victim export issues nothing before its F. A
-// second export of another bank is stopped in the same cycle F. A forward jump follows F by
+// A timebase jump right after a stopped export's reservation end F. WREADY is held low from
+// the first job's release until after both jumps, so the first burst granted stays on its way
+// to W and no later burst is granted, and the victim export has no burst granted before its F.
+// A second export of another bank is stopped in the same cycle F. A forward jump follows F by
 // one cycle and a backward jump comes 200 cycles later. The victim ends at F, so its record
 // must hold the timebase sampled in cycle F. The first round has a SIGMA and V victim (T = 1)
-// beside a stopped U export, behind the nine SIGMA and V bursts of an older job. The second
-// round has a U victim beside a stopped Gram export, behind the eight U bursts of an older
-// job. Every end is worked out here from the cycles of F and of the write responses, and the
-// timebase that the block saw then.
+// beside a stopped U export, the second a U victim beside a stopped Gram export, each behind
+// two jobs with every export. Every end is worked out here from the cycles of F and of the
+// write responses, and the timebase that the block saw then.
 class msv_tb_test_overrun_jump extends msv_tb_test;
   localparam int unsigned ALLOW = 64;
   localparam longint signed FORWARD = 7000;
@@ -671,34 +694,36 @@ class msv_tb_test_overrun_jump extends msv_tb_test;
     env.schedule.admit(collider, release_time);
   endfunction
 
-  // Jobs placed in admission order, the stall from the first Gram burst past both jumps
+  // Jobs placed in admission order, W held from the first release until past both jumps
   task run_round(string name, msv_tb_job jobs[$], msv_tb_job victim, int victim_bank,
                  msv_tb_job collider, int collider_bank);
     longint end_time;
-    longint first_burst;
-    int stall;
     bit stopped[3];
     end_time = reservation_end(victim, victim_bank);
     msv_tb_report::check(reservation_end(collider, collider_bank) == end_time, $sformatf(
                          "%s: collider reservation end %0d, victim %0d", name,
                          reservation_end(collider, collider_bank), end_time));
-    first_burst = longint'(jobs[0].release_time) + msv_tb_schedule::stage_latency(jobs[0], 1);
-    stall = int'(end_time - first_burst) + int'(BACKWARD_AFTER) + 600;
-    env.memory.knobs.write_latency_min = stall;
-    env.memory.knobs.write_latency_max = stall;
     env.time_generator.schedule_jump(longint'(end_time), FORWARD);
     env.firmware.post(jobs);
     foreach (jobs[i]) msv_tb_report::note($sformatf("%s: %s", name, jobs[i].describe()));
-    msv_tb_report::note($sformatf("%s: reservation end %0d, write responses after %0d cycles",
-                                  name, end_time, stall));
+    msv_tb_report::note($sformatf("%s: reservation end %0d, WREADY low from %0d", name,
+                                  end_time, jobs[0].release_time));
 
-    // The backward jump once the forward one has been taken
+    // Nothing is written before the first release, so every grant after it waits on W
+    env.time_generator.wait_until(jobs[0].release_time);
+    env.memory.knobs.w_ready_percent = 0;
+
+    // The backward jump once the forward one has been taken, and W again after it
     while (env.time_generator.jump_armed) @(env.sys.cb);
     env.time_generator.schedule_jump(
         longint'(end_time) + FORWARD + longint'(BACKWARD_AFTER), BACKWARD);
-    env.wait_records(longint'(stall) * 4 + 40_000);
-    env.memory.knobs.write_latency_min = 1;
-    env.memory.knobs.write_latency_max = 4;
+    while (env.time_generator.jump_armed) @(env.sys.cb);
+    repeat (100) @(env.sys.cb);
+    msv_tb_report::check(env.memory.write_addresses.size() <= 2, $sformatf(
+                         "%s: %0d write bursts waiting for W, expected at most two granted", name,
+                         env.memory.write_addresses.size()));
+    env.memory.knobs.w_ready_percent = 100;
+    env.wait_records(40_000);
 
     foreach (jobs[i]) begin
       check_job($sformatf("%s job %0d", name, i), jobs[i], stopped);
