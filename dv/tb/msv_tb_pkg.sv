@@ -14,6 +14,7 @@ package msv_tb_pkg;
   `include "msv_tb_env.svh"
   `include "msv_tb_tests.svh"
   `include "msv_tb_tests_ctrl.svh"
+  `include "msv_tb_tests_wport.svh"
   `include "msv_tb_tests_padding.svh"
   `include "msv_tb_tests_drain.svh"
   `include "msv_tb_tests_errors.svh"

@@ -242,6 +242,6 @@ function automatic msv_tb_test create_padding_test(string name, msv_tb_env env);
       export_padding = new(env);
       return export_padding;
     end
-    default: return create_ctrl_test(name, env);
+    default: return create_wport_test(name, env);
   endcase
 endfunction
