@@ -27,19 +27,27 @@ endclass
 // makes more than one long U and one Gram export ready at once. The test reports the
 // margin and the observed response against the old reservation end.
 //
-// u_m36 runs at WRITE_ALLOW 448, so its own share of five bursts holds the victim back
-// instead: its 17 bursts need four response latencies of at least 438 cycles, past the old
-// end at Tv + 1,008 + 448 less 3 and inside the new one at Tv + 1,904 + 448 less 3.
+// u_m36 runs at WRITE_ALLOW 1,000 beside a writer of 32 bursts, so its own share of five
+// bursts holds the victim back instead: its 17 bursts need four response latencies of at
+// least 990 cycles, past the old end at Tv + 1,008 + 1,000 less 3 and inside the new one at
+// Tv + 1,904 + 1,000 + 3 x 552 less 3. gram_4k runs at WRITE_ALLOW 1,000 too, with its
+// producer finish 300 cycles after the writer's, so the writer's bursts are all granted
+// and unanswered when the victim asks. Its own share lets the victim go at once, and its
+// responses do not wait behind the writer's, so it must complete well inside either bound.
+// A write port that shares one tracker over all banks holds it back until the writer's
+// responses come.
 class msv_tb_test_drain extends msv_tb_test;
   string shape;
   int unsigned allow = 64;
+  int unsigned gram_lag;
   bit must_prove;
 
   function new(msv_tb_env env, string shape);
     super.new(env);
     this.shape = shape;
     must_prove = (shape == "sv_t7");
-    if (shape == "u_m36") allow = 448;
+    if (shape == "u_m36" || shape == "gram_4k") allow = 1000;
+    if (shape == "gram_4k") gram_lag = 300;
   endfunction
 
   // Responses come 10 to 4 cycles inside WRITE_ALLOW (the model adds one cycle)
@@ -117,7 +125,7 @@ class msv_tb_test_drain extends msv_tb_test;
     longint target;
     target = writer_release;
     if (victim_bank() == 0) begin
-      target = writer_release + msv_tb_schedule::total_latency(writer) -
+      target = writer_release + msv_tb_schedule::total_latency(writer) + gram_lag -
           msv_tb_schedule::stage_latency(victim, 1);
     end
     return state.earliest_release(victim, target);
@@ -219,6 +227,12 @@ class msv_tb_test_drain extends msv_tb_test;
           best_t = t;
         end
       end
+    end
+
+    // A writer of 16 or 32 bursts keeps the write port busy beside the victim
+    if (allow == 1000) begin
+      best_k = build_k(16);
+      best_t = best_k;
     end
 
     // The jobs as found, and a Gram export that becomes ready at Tv where it fits
