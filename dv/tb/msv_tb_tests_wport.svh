@@ -219,11 +219,10 @@ endclass
 // In the first round they go 200 cycles after the waiting request, before its F. That place
 // frees in the third cycle after the holder's last response r and the request takes it, so
 // its first AW comes at r + 1 plus the cycles of a lone export of its kind. The int16 U
-// request takes the next place that frees the same way, or none if one is free at its
-// request. In the second round they go after the
-// waiting request's F. Its export is flagged and never sends a burst. It takes the place at
-// r + 3 and is stopped in r + 4, and the place frees again in r + 6 for the U request, whose
-// first AW then comes at r + 4 plus the cycles of a lone int16 U export.
+// request takes the next place that frees the same way. In the second round they go after
+// the waiting request's F. Its export is flagged and never sends a burst. It takes the place
+// at r + 3 and is stopped in r + 4, and the place frees again in r + 6 for the U request,
+// whose first AW then comes at r + 4 plus the cycles of a lone int16 U export.
 class msv_tb_test_place_wait extends msv_tb_ctrl_test;
   localparam int unsigned ALLOW = 64;
   localparam int unsigned HOLD = 1_000_000;
@@ -237,9 +236,9 @@ class msv_tb_test_place_wait extends msv_tb_ctrl_test;
     env.max_cycles = 600_000;
   endtask
 
-  function msv_tb_job make_job(bit u_int16, int ring = 0);
+  function msv_tb_job make_job(bit u_int16);
     msv_tb_job job;
-    job = env.fixed_job(build_m(64), build_k(8), build_k(8), 1, 4'b0111, ring, CHANNEL_RANDOM,
+    job = env.fixed_job(build_m(64), build_k(8), build_k(8), 1, 4'b0111, 0, CHANNEL_RANDOM,
                         u_int16);
     job.sv_addr = page(256 + 32 * job.k_quads() * job.t);
     job.u_stride = u_int16 ? 32 * ((job.m + 7) / 8) : 8 * job.m;
