@@ -280,9 +280,12 @@ page.
      - medium
      - As R2-2.
      - msv_cmd unit test burst-count cases (every example of the Exports
-       table). Top-level tests ``drain_u_m36`` and ``drain_gram_4k``
-       check the new bound, and pass on both RTLs, because no top-level
-       traffic put these two shapes past the old bound.
+       table). Top-level tests ``drain_u_m36`` and ``drain_gram_4k`` at
+       WRITE_ALLOW 1,000 beside a writer of 32 U bursts (K_MAX 16) pass
+       on this RTL, and on the RTL before the fix (commit c07e00c) both
+       victims carry WRITE_OVERRUN, their last responses 2,665 and 1,752
+       cycles after the producer's finish against old bounds of 2,008 and
+       1,112.
    * - R2-4
      - A timebase jump between a producer's finish and a stopped export's
        reservation end: wb_time could be read as the finish plus D or as
@@ -738,8 +741,10 @@ the write port unit tests.
        deadline_time stay as admitted.
      - Top-level test ``inflight_jump``: a jump onto the release cycle,
        one in the cycle after a start, and one after a job without
-       exports finished behind an older job's draining export. The
-       slot-relative release across a jump after admission has no test.
+       exports finished behind an older job's draining export. Top-level
+       test ``slot_jump_admitted``: slot-relative jobs admitted before a
+       jump, one not started (TIMEBASE_JUMP, release as admitted) and one
+       in flight (DEADLINE_MISS against its deadline_time as admitted).
    * - V5
      - The higher-priority comparison reads PREFETCH_ALLOW and
        WRITE_ALLOW in a later cycle than the candidate, so a register
@@ -774,7 +779,9 @@ the write port unit tests.
        at t and U at t + 1 in t + 2 and t + 4.
      - Top-level test ``request_order``, against the first AW of each
        kind alone. With U at t and GRAM at t + 1 both join in t + 4, so
-       only the first of their AWs is checked there.
+       only the first of their AWs is checked there. ``column_first``
+       checks every handshake of that pair against the join of the X11
+       fix.
    * - W7 (again)
      - The bank of a burst is not visible at the port, so overlapping
        export areas of concurrent jobs cannot be told apart.
@@ -895,7 +902,9 @@ the requirements and the interface and pipeline specifications alone
      - A request waits only while all eight places are held, the requests
        behind it wait too, and the request and join cycles hold only with
        a free place.
-     - Text. No test waits for a place.
+     - Top-level test ``place_wait``: eight stopped exports hold every
+       place with 40 bursts outstanding, and the requests of a ninth job
+       send nothing until a place frees.
    * - X2
      - Two rows disagreed on whether a stopped predecessor can make the
        next export overrun through the place it holds.
@@ -912,14 +921,22 @@ the requirements and the interface and pipeline specifications alone
        export without a granted burst. A waiting request is flagged and
        ends at F, takes the next place, is stopped in the next cycle and
        frees the place two cycles later.
-     - Text. Not simulated.
+     - Top-level test ``place_wait`` (second round) for a request still
+       waiting at its F: no burst, WRITE_OVERRUN, and the next request's
+       first AW three cycles later than the place that freed. An export
+       without a granted burst stopped at F with no request waiting (F +
+       2) is reached by ``overrun_jump``, whose victims end at F, but the
+       cycle of that place is not measured.
    * - X4
      - The cycle in which a place frees was given as a lower bound only.
      - medium
      - The third cycle after the last response, and a request presented
        then takes it. Exports that end without a response after F go
        after those that answer in the same cycle.
-     - Text. Not simulated.
+     - Top-level test ``place_wait``: a waiting request takes the place
+       in the third cycle after the last response of the holder, measured
+       through its first AW against a lone export of its kind. The order
+       of exports that answer in one cycle is not simulated.
    * - X5
      - The order of requests once the presented one waits for a place was
        open.
@@ -960,9 +977,10 @@ the requirements and the interface and pipeline specifications alone
    * - X10
      - ``make dma-share`` did not cover the new rules.
      - medium
-     - Runs added as in F1, F2 and F5. Place waits and more than 32
-       write bursts outstanding at the port are not provoked by any test.
-     - ``make dma-share``, ``make dma-test``.
+     - Runs added as in F1, F2 and F5.
+     - ``make dma-share``, ``make dma-test``. Place waits and more than
+       32 write bursts outstanding at the port are provoked by the
+       top-level test ``place_wait`` only.
    * - X11
      - A lone U export in FP32 is issued one cycle later after its
        producer's finish than a lone Gram export, which the text did not
@@ -974,7 +992,12 @@ the requirements and the interface and pipeline specifications alone
        exactly WRITE_ALLOW cycles it then misses the bound by one cycle.
        The RTL is unchanged, and the fault is listed.
      - Top-level test ``request_order`` measures the cycle of each kind.
-       The one-cycle miss is not provoked by a test.
+       Top-level test ``column_first`` checks one-burst U FP32 and V
+       exports with responses after exactly WRITE_ALLOW and WRITE_ALLOW
+       + 1 against the join of the fix (every export one cycle after its
+       request is taken) and fails on this RTL. The one-cycle miss itself
+       needs a turn of 102 cycles from the join, which the port cannot
+       reach (F5), so no test can provoke it.
    * - X12
      - Top-level test ``overrun_jump`` keeps its victim from any grant
        before F through the predecessor's bursts in the bank's share,
@@ -984,7 +1007,9 @@ the requirements and the interface and pipeline specifications alone
      - The test premise, not the RTL, is at fault. The victim can be held
        back by its own share (hold the responses of its own first five
        bursts) or by AWREADY.
-     - Not yet adapted. The test fails on this RTL.
+     - ``overrun_jump`` now holds WREADY low from the first release of a
+       round until after both jumps, so the first granted burst blocks
+       every later grant. It passes on K_MAX 8 and 16.
    * - G1
      - The gate-level check of the msv_dma netlist from X (K_MAX 8) left
        ``axi_arid``, ``axi_araddr``, ``axi_arlen``, ``axi_awaddr``,

@@ -10,17 +10,14 @@ reported without failing the run.
 Failing tests
 -------------
 
-* ``overrun_jump`` (``full`` tier, K_MAX 8 and 16) fails with "the
-  victim's export issued a burst, the test missed its case". Its stimulus
-  keeps the victim export from any grant before its reservation end
-  through the predecessor's stopped bursts in the bank's write share. A
-  stopped export now gives its share back at the stop (design review,
-  X12), so the premise is gone, not the RTL at fault. The test needs
-  another way to hold the victim back, such as the responses of its own
-  first five bursts or AWREADY. Both lines are in
+* ``column_first`` (``ci`` tier on K_MAX 8, ``full`` on K_MAX 16) fails
+  with "first AW 5 cycles after the finish, a lone Gram export's 4" for
+  U in FP32 and V without Σ. It checks the join that the fix of the
+  fault below gives, every export one cycle after its request is taken,
+  so it fails until that fix is in the RTL. Both lines are in
   ``dv/known_failures.txt``.
 
-No test of the ``ci`` tier fails.
+No other test of the ``ci`` tier fails.
 
 Design faults not yet fixed
 ---------------------------
@@ -31,14 +28,17 @@ Design faults not yet fixed
   response after exactly WRITE_ALLOW cycles it misses its drain bound by
   one cycle and is stopped with WRITE_OVERRUN although memory answered
   within the allowance. The fix would load the first column when the
-  request is taken. No test provokes the one-cycle miss (design review,
-  X11).
+  request is taken. The miss itself needs a turn of 102 cycles from the
+  join, which the port cannot reach (design review, F5), so no test can
+  provoke it. ``column_first`` checks the join cycle instead (design
+  review, X11).
 * A stopped export still delays the next export of its bank in two ways
   that the specification states: responses return in issue order on the
   one AW ID, and the stopped export holds one of the eight export places
   until its responses arrive. A request waits for a place only while all
-  eight are held, and then has no drain bound. No test provokes a place
-  wait or more than 32 write bursts outstanding at the port.
+  eight are held, and then has no drain bound. ``place_wait`` provokes a
+  place wait with 40 write bursts outstanding and checks the cycles in
+  which the places free.
 
 Missed targets
 --------------
@@ -174,14 +174,22 @@ Simulation
 * ``slot_wait`` posts nine jobs on four rings over the eight job slots,
   one fixed stimulus on K_MAX 8 (seeds 1 and 2) and K_MAX 16.
   ``request_order`` and ``inflight_jump`` cover review findings V8 and V4.
-  With a U export at t and a Gram export at t + 1 only the first address
-  handshake is checked, and a slot-relative release across a jump after
-  admission has no test.
-* The place-release cycles of stopped exports (design review, X3 and X4)
-  were written from the RTL and are not simulated.
-* The U FP32 and Gram shapes of review finding R2-3 pass on the old RTL
-  too, because no top-level traffic put them past the old bound, so their
-  tests check only the new one.
+  ``column_first`` checks every handshake of a U export at t with a Gram
+  export at t + 1, and ``slot_jump_admitted`` a slot-relative release
+  across a jump after admission, on K_MAX 8 and 16 only.
+* ``place_wait`` measures the place-release cycles of stopped exports
+  (design review, X3 and X4) through the first AW of the waiting
+  requests, for a holder's last response and for a request stopped at
+  its own F. The place of an export stopped at F without a granted burst
+  and no request waiting (F + 2), and the order of exports that answer
+  in one cycle, are not measured.
+* ``drain_u_m36`` and ``drain_gram_4k`` fail on the RTL before the fix
+  of review finding R2-3 (both victims carry WRITE_OVERRUN) and pass on
+  this one. They were run on that RTL on K_MAX 16 only. The Gram shape
+  gets past the old bound there only because the victim's bursts waited
+  for the writer's unanswered ones, which the bank shares of the current
+  write port rule out. Port traffic alone cannot take a two-burst export
+  past one booked turn.
 * ``large_k`` on M_MAX 64 was not run after the Householder store fix of
   the previous round.
 * The timing changes of the ring selection and of the wb_time choice were

@@ -245,7 +245,9 @@ mid-traffic.
        (K_MAX 16 or larger). The writer shape is searched for the most
        bursts waiting at the victim's producer finish. The expected result
        is that of ``drain_sv_t7``, and the test reports the victim's last
-       response against both bounds.
+       response against both bounds. ``drain_u_m36`` and ``drain_gram_4k``
+       run at WRITE_ALLOW 1,000 with a writer of up to 32 bursts (see
+       below).
      - 
      - R2-2, R2-3
    * - ``drain_jump``
@@ -342,25 +344,23 @@ mid-traffic.
      - ``write_partial_strobe``, ``write_burst_ends_at_4k``
      - R3-5
    * - ``overrun_jump``
-     - WRITE_ALLOW 64 and write responses held for the time from the first
-       Gram burst to past both jumps. In each of two rounds, an older
-       export of the victim's bank holds the bank's whole share of the
-       write tracker, so the victim export issues nothing before its
+     - WRITE_ALLOW 64 and WREADY low from the first release of a round
+       until 100 cycles after its second jump, so the first burst granted
+       stays on its way to W and no later burst is granted. In each of two
+       rounds the victim export therefore has no burst granted before its
        reservation end F, and an export of another bank is stopped in the
-       same cycle F: a SIGMA and V victim (T = 1) behind nine SIGMA and V
-       bursts, beside a U export, then a U victim behind eight U bursts,
-       beside a Gram export. The victims also carry WRITE_OVERRUN because
-       an overrun export of their bank still holds the share (interface
-       specification, Concurrent events). A jump of +7,000
-       follows F by one cycle and one of −2,500 comes 200 cycles later.
-       The record of every job must give WRITE_OVERRUN and TIMEBASE_JUMP,
-       finish_time the timebase of the finish cycle, and wb_time the
-       timebase sampled in the cycle of its latest export end, which for
-       the victims is F. The ends are worked out from the cycles of F and
-       of the write responses and the timebase of each cycle. It runs in
-       tier ``full`` on K_MAX 8 and K_MAX 16.
+       same cycle F: a SIGMA and V victim (T = 1) beside a U export, then
+       a U victim beside a Gram export, each behind two jobs with every
+       export. A jump of +7,000 follows F by one cycle and one of −2,500
+       comes 200 cycles later. The record of every job must give
+       WRITE_OVERRUN and TIMEBASE_JUMP, finish_time the timebase of the
+       finish cycle, and wb_time the timebase sampled in the cycle of its
+       latest export end, which for the victims is F. The ends are worked
+       out from the cycles of F and of the write responses and the
+       timebase of each cycle. At most two bursts may wait for W. It runs
+       in tier ``full`` on K_MAX 8 and K_MAX 16.
      - ``flag_write_overrun``, ``flag_timebase_jump``
-     - 
+     - X12
    * - ``registers``
      - Reset values of every register, RW and RO behaviour, PSLVERR and
        zero data on unmapped addresses, ring registers ignored while the
@@ -536,6 +536,26 @@ each other bank between its bursts (W ≤ 14 + 82). These tests check the new
 bound, and report how late the victim's last response came against the old
 one, which also counts the cycles the port spends between bursts.
 
+``drain_u_m36`` reaches the old bound through the write tracker instead. It
+runs at WRITE_ALLOW 1,000 with a writer of 32 U bursts (M = M_MAX, K = T =
+16), and every response comes 990 to 996 cycles after its burst's last
+beat. The victim's bank has five tracker entries, so burst j + 5 waits for
+the response of burst j, and the last of its 17 bursts is answered no
+earlier than Tv + 4 × 990 = Tv + 3,960. That is past the old end Tv + 1,008
++ 1,000 less three cycles and inside the new one, Tv + 17 × 112 + 1,000 +
+3 × 552 less three. The test checks this chain before it posts and the
+victim's last response afterwards.
+
+``drain_gram_4k`` runs at WRITE_ALLOW 1,000 as well, beside the same
+writer (16 bursts on K_MAX 8), with the victim's stage 1 finishing 300
+cycles after the writer's stage 5, so that every writer burst that its
+share allows has been granted and none answered when the victim asks. The
+victim's bank has its own share, and its responses come after the
+writer's, so it must complete within WRITE_ALLOW of its last beat, inside
+both bounds. A write port whose tracker entries are shared by all banks
+holds the victim's bursts back until the writer's responses arrive, and
+the victim then ends past the old bound.
+
 The tests run in tier ``ci`` on the K_MAX 8 build (Σ and V and the Gram
 export at K = 8) and in tier ``full`` on the K_MAX 16 build, which alone
 takes Σ and V at K = 16, the Gram export at K = 10 and the U export at
@@ -547,7 +567,9 @@ Control-plane tests
 These tests take the rules of msv_cmd and msv_dma that depend on retire
 times, write responses and timebase jumps, and work every expected value
 out from the interface specification and the schedule. They run in tier
-``ci`` on the K_MAX 8 build and in tier ``full`` on the other four builds.
+``ci`` on the K_MAX 8 build and in tier ``full`` on the other four builds,
+except ``column_first``, ``place_wait`` and ``slot_jump_admitted``, which
+run in tier ``full`` on K_MAX 16 only.
 
 .. list-table::
    :header-rows: 1
@@ -610,6 +632,52 @@ out from the interface specification and the schedule. They run in tier
        With U at t and Gram at t + 1 both join in t + 4, so only the
        first of their AWs is checked against its lone delay.
      - V8
+   * - ``column_first``
+     - One-burst exports alone on an idle port with every write response
+       after exactly WRITE_ALLOW (256) cycles and then after 257: a Gram
+       export, V without Σ and U in FP32. Every export must send its first
+       AW as many cycles after its producer's finish as the Gram export at
+       256, complete without a flag, and have its response by F − 19 (F −
+       18 at 257), which the longest turn of 86 cycles from a join gives.
+       Then a U export at t and a Gram export at t + 1, one burst each,
+       with every handshake checked: the U AW at the lone delay, the U
+       beats on consecutive cycles, the Gram beat in the cycle after the
+       last U beat, the Gram AW after the U AW and no later than its beat,
+       and the responses in that order. The checks follow the
+       specification with the column-first export joining one cycle after
+       its request is taken, so the test fails on the RTL that joins it a
+       cycle later.
+     - X11
+   * - ``place_wait``
+     - WRITE_ALLOW 64. Four jobs with SIGMA and V (9 bursts) and U in FP32
+       (8 bursts) run with every write response held, so each of their
+       eight exports sends its five bursts, is stopped at F and keeps its
+       place. A fifth job with SIGMA and V and int16 U finishes stage 4 100
+       cycles after the last of those F. Before any response, every place
+       must hold a stopped export with five bursts, 33 to 42 write bursts
+       must have been outstanding, and the fifth job must have sent no
+       address. The responses of the first holder export answered in
+       full, at r, are then let go, the rest 600 cycles later. Before the
+       waiting request's F, its first AW must come at r + 1 plus the
+       delay of a lone export of its kind (the place frees in r + 3), and
+       the U request takes the next place that frees the same way. In a
+       second round they go after the waiting request's F: that export
+       must send no burst and the job carry WRITE_OVERRUN, and the U
+       request's first AW must come at r + 4 plus the lone delay (taken in
+       r + 3, stopped in r + 4, the place free again in r + 6). Every
+       holder must carry WRITE_OVERRUN with wb_time at its last response,
+       and every record and written word is checked as usual.
+     - X1, X3, X4, X10
+   * - ``slot_jump_admitted``
+     - Two slot-relative jobs of the slot of a strobe at 100,000,
+       ADMIT_WINDOW 2,000, and a jump of +5,000 after 102,000. B (offset
+       1,500) is admitted and started before the jump, A (the first
+       admissible offset from 3,000) is admitted but has not started. A
+       must retire with TIMEBASE_JUMP and the release and deadline_time it
+       was admitted with. B must carry TIMEBASE_JUMP and its own release,
+       and DEADLINE_MISS against a deadline of its latency plus 2,000
+       counted from that release.
+     - V4
 
 D&C unit test
 -------------
@@ -734,6 +802,11 @@ follow it in order.
      - Sixteen read bursts were outstanding at once
    * - ``read_interleave``
      - A read beat of one burst came between two beats of another
+   * - ``writes_outstanding_over_32``
+     - More than 32 write bursts were outstanding at once
+   * - ``export_place_wait``
+     - ``place_wait`` saw every export place held by a stopped export with
+       five bursts outstanding while a request waited
 
 Not covered here
 ----------------

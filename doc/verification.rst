@@ -353,9 +353,11 @@ lists the builds or their sizes. Each build gets its own testbench binary.
        DECERR by address range. It can hold an error read beat and an error
        write response until both are due and return them in one cycle.
        Responses of one ID stay in order. It logs every error response the
-       master accepts and the longest wait from a write burst's last beat to
-       its response, and checks the master against the AXI rules of the
-       interface specification.
+       master accepts, the longest wait from a write burst's last beat to
+       its response and the most write bursts outstanding at once, can keep
+       the cycles of every handshake of each answered write burst, and
+       checks the master against the AXI rules of the interface
+       specification.
    * - ``msv_tb_apb_driver``
      - APB4 master with random idle cycles, random PSTRB and PPROT (the
        block ignores both) and a check that every access completes without
@@ -1131,14 +1133,15 @@ CI.
        (seed 1, and seed 12 with resets and one ring), and seed 1 of
        ``corners``, ``u_int16`` and ``mixed_iters``
    * - K_MAX 8
-     - 32
+     - 35
      - four random draws, ``corners``, ``u_int16`` and ``mixed_iters``
        seed 1, the register, reset, parameter error, busy release and
        late input tests, ``overrun_u``, ``bus_error_rings``,
        ``error_same_cycle``, the drain bound tests, ``export_padding``,
-       the six control-plane tests (``overrun_cascade``,
+       the nine control-plane tests (``overrun_cascade``,
        ``write_allow_edges``, ``jump_wb_time``, ``inflight_jump``,
-       ``slot_wait``, ``request_order``), and ``single``, ``out_masks``,
+       ``slot_wait``, ``request_order``, ``column_first``,
+       ``place_wait``, ``slot_jump_admitted``), and ``single``, ``out_masks``,
        ``rings`` and ``timebase_jump``, whose cover points the
        instrumented builds would otherwise miss
    * - K_MAX 8 with the RAM macro models (``k8macro``)
