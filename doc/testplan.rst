@@ -567,9 +567,9 @@ Control-plane tests
 These tests take the rules of msv_cmd and msv_dma that depend on retire
 times, write responses and timebase jumps, and work every expected value
 out from the interface specification and the schedule. They run in tier
-``ci`` on the K_MAX 8 build and in tier ``full`` on the other four builds,
-except ``column_first``, ``place_wait`` and ``slot_jump_admitted``, which
-run in tier ``full`` on K_MAX 16 only.
+``ci`` on the K_MAX 8 build and in tier ``full`` on the other four builds.
+Of those, ``column_first``, ``place_wait`` and ``slot_jump_admitted`` run
+on K_MAX 16 only.
 
 .. list-table::
    :header-rows: 1
