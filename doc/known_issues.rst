@@ -190,8 +190,6 @@ Simulation
   for the writer's unanswered ones, which the bank shares of the current
   write port rule out. Port traffic alone cannot take a two-burst export
   past one booked turn.
-* ``large_k`` on M_MAX 64 was not run after the Householder store fix of
-  the previous round.
 * The timing changes of the ring selection and of the wb_time choice were
   checked against the old modules by equivalence miters outside the
   repository, msv_cmd_exports only with the cycle width cut to 10 and 24
