@@ -673,9 +673,9 @@ endclass
 // idle port. A U export in FP32 starts with a column and joins one cycle later than Gram, and
 // the specification gives the request and the join but not the cycle of the AW, so each kind
 // is measured on its own and the pairs are held against it. With one-burst exports:
-//   U at t, Gram at t + 1: U is requested in t + 2 and Gram in t + 3, so both join in t + 4.
-//   Their order in the round is not visible, but the first of their AWs must come as early
-//   as a lone export's.
+//   U at t, Gram at t + 1: U is requested in t + 2 and Gram in t + 3, so they join in t + 3
+//   and t + 4, and the first of their AWs must come as early as a lone export's. A lone U
+//   export and a lone Gram export send their first AW equally late after their finishes.
 //   Gram at t, U at t + 1: Gram goes first at its lone delay, U is requested in t + 4 and
 //   goes out at least one cycle later than alone.
 //   Both at t: Gram goes first, U is requested two cycles later.
@@ -761,8 +761,8 @@ class msv_tb_test_request_order extends msv_tb_ctrl_test;
                            "%s: first AW %0d cycles after its finish, a lone export of its kind %0d",
                            name, (u_index < gram_index) ? u_delay : gram_delay,
                            (u_index < gram_index) ? u_lone : gram_lone));
-      msv_tb_report::check(u_lone == gram_lone + 1, $sformatf(
-                           "%s: lone U %0d and Gram %0d cycles, so U at t and Gram at t + 1 do not join together",
+      msv_tb_report::check(u_lone == gram_lone, $sformatf(
+                           "%s: lone U %0d and Gram %0d cycles, though every export joins in the cycle after its request is taken",
                            name, u_lone, gram_lone));
     end else begin
       msv_tb_report::check(gram_index < u_index && gram_delay == gram_lone, $sformatf(
