@@ -375,10 +375,10 @@ page.
      - A head that lands inside the window: its check cycle was not given,
        so the outcome near the lead limit was unpredictable.
      - medium
-     - It is checked 9 cycles after its last read beat, and both figures
-       of 9 include the one-cycle wait.
-     - msv_cmd unit tests ``landed lead`` (R at PREFETCH_ALLOW + 40, 41
-       and 42 after the last read beat), ``lead boundary`` and ``window
+     - It is checked 18 cycles after its last read beat, and both figures
+       of 18 include the one-cycle wait.
+     - msv_cmd unit tests ``landed lead`` (R at PREFETCH_ALLOW + 49, 50
+       and 51 after the last read beat), ``lead boundary`` and ``window
        boundary``.
    * - R2-13
      - A slot-relative release fixed at strobe n that lies beyond strobe

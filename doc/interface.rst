@@ -590,15 +590,15 @@ Admission
     the check is made. When admission is idle and no ring refills, a head
     that was known before it entered the window is selected in the cycle
     in which the timebase equals R − ADMIT_WINDOW + 1 and checked when it
-    equals R − ADMIT_WINDOW + 7, and a head of a slot
+    equals R − ADMIT_WINDOW + 16, and a head of a slot
     that begins with a strobe is checked when the timebase equals
-    SLOT_TIME + 9. A head that is eligible when it lands is checked 9
+    SLOT_TIME + 18. A head that is eligible when it lands is checked 18
     cycles after the last read beat of its descriptor. The two figures of
-    9 include the one-cycle wait for a new head or a newly known release.
+    18 include the one-cycle wait for a new head or a newly known release.
     The smallest ADMIT_WINDOW that admits such a head is therefore
-    PREFETCH_ALLOW + 39, the smallest offset of a current-slot head is
-    PREFETCH_ALLOW + 41, and a head that lands with R less than
-    PREFETCH_ALLOW + 41 cycles after its last read beat is rejected.
+    PREFETCH_ALLOW + 48, the smallest offset of a current-slot head is
+    PREFETCH_ALLOW + 50, and a head that lands with R less than
+    PREFETCH_ALLOW + 50 cycles after its last read beat is rejected.
   * Every stage starts no earlier than the finish of the previous admitted
     job in that stage. For stage 3 this is the previous job on the same
     D&C engine. Engines alternate in admission order.
@@ -621,6 +621,21 @@ Admission
   values that the candidate read, so a register write during the check
   changes no part of it. A check that is cancelled and started again reads
   the registers again.
+
+  The schedule of one head takes 14 cycles, so the check of the candidate
+  is made in the 15th cycle after its selection. Each higher-priority head
+  of the comparison then takes 15 cycles, one to start it and 14 for its
+  schedule, and an admitted candidate is decided two cycles after the last
+  of them. A rejected candidate is decided in the cycle after the schedule
+  that rejects it, its own or that of a higher-priority head. When
+  admission is idle and no ring refills, a head that is eligible when it
+  lands and is admitted is therefore decided 20 + 15 × h cycles after the
+  last read beat of its descriptor, where h is the number of
+  higher-priority heads that it is compared with. With all three compared
+  this is 65 cycles, the longest decision of a head that is not cancelled.
+  The decision takes the head out of its head register, and a ring that
+  can fetch then requests its next descriptor in the second cycle after
+  the decision, unless another ring fetches first.
 
   Every bound is inclusive. A stage, engine or export bank reserved up to
   cycle F can start its next job in cycle F, and a granule freed in cycle
