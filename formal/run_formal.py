@@ -24,6 +24,7 @@ JOBS = [
     ("cmd", "jobs", "release"),
     ("cmd", "jobs", "deadline"),
     ("cmd", "calc", "sched"),
+    ("cmd", "calc", "steps"),
     ("cmd", "calc", "cover"),
     ("cmd", "fetch", "cover"),
     ("stages", "gram", "cover"),

@@ -305,6 +305,14 @@ module tb_cmd;
   longint unsigned desc_rsp_tb[$];
   always @(posedge clk) if (dma_cmd_desc_rsp_valid) desc_rsp_tb.push_back(timebase);
 
+  // Timebase of the first cycle of every descriptor read request
+  longint unsigned desc_req_tb[$];
+  logic desc_req_valid_q = 1'b0;
+  always @(posedge clk) begin
+    desc_req_valid_q <= cmd_dma_desc_req_valid;
+    if (cmd_dma_desc_req_valid && !desc_req_valid_q) desc_req_tb.push_back(timebase);
+  end
+
   // Channel prefetch
   typedef struct {
     longint unsigned due;

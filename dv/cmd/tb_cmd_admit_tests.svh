@@ -14,10 +14,12 @@
   localparam longint NEED_NONE = -(64'sd1 <<< 62);
 
   // Cycle of the admission check while admission is idle and no ring refills (interface
-  // specification, Admission): SLOT_TIME + 9 for a head of a slot that begins with the strobe,
-  // R - ADMIT_WINDOW + 7 for a head that was known before it entered the window
-  localparam longint unsigned LEAD_CHECK_DELAY = 9;
-  localparam longint unsigned WINDOW_CHECK_DELAY = 7;
+  // specification, Admission): SLOT_TIME + 18 for a head of a slot that begins with the strobe,
+  // R - ADMIT_WINDOW + 16 for a head that was known before it entered the window
+  localparam longint unsigned LEAD_CHECK_DELAY = 18;
+  localparam longint unsigned WINDOW_CHECK_DELAY = 16;
+  // Cycles from the start of a schedule to its answer
+  localparam int CALC_CYCLES = 14;
 
   string need_name[NEED_KINDS] = '{
       "stage 1",
@@ -682,17 +684,20 @@
     return e;
   endfunction
 
-  // Every valid (M, K, T), with the iteration count, output mask, U format, export addresses,
-  // U stride, release and allowances varied from job to job, one job a cycle through the
-  // calculator
-  task automatic test_calc_sweep();
+  // Every valid (M, K, T) for K from k_first to k_last, with the iteration count, output mask,
+  // U format, export addresses, U stride, release and allowances varied from job to job, one job
+  // at a time through the calculator, each answered exactly CALC_CYCLES cycles after its start
+  task automatic test_calc_sweep(input int unsigned k_first, input int unsigned k_last);
     msv_sched_t expected[$];
     int jobs;
     int wrong;
+    int late;
+    int answer;
     jobs  = 0;
     wrong = 0;
+    late  = 0;
     sweep_seen.delete();
-    for (int unsigned k = 1; k <= K_MAX; k++) begin
+    for (int unsigned k = k_first; k <= k_last; k++) begin
       for (int unsigned m = k; m <= M_MAX; m++) begin
         for (int unsigned t = 1; t <= k; t++) begin
           msv_desc_t d;
@@ -720,15 +725,23 @@
           sweep_release <= r;
           sweep_prefetch_allow <= prefetch_allow;
           sweep_write_allow <= write_allow;
+          @(posedge clk);
+          sweep_valid <= 1'b0;
+          answer = 0;
+          for (int i = 1; (i <= CALC_CYCLES + 2) && (answer == 0); i++) begin
+            @(negedge clk);
+            if (sweep_out_valid) answer = i;
+          end
+          if (answer != CALC_CYCLES) late++;
           jobs++;
         end
       end
     end
-    @(posedge clk);
-    sweep_valid <= 1'b0;
     wait_cycles(20);
     check(sweep_seen.size() == jobs, $sformatf("calc sweep: %0d of %0d results", sweep_seen.size(),
                                                jobs));
+    check(late == 0, $sformatf("calc sweep: %0d of %0d schedules not answered after %0d cycles",
+                               late, jobs, CALC_CYCLES));
     foreach (sweep_seen[i]) begin
       if (i < expected.size() && sweep_seen[i] != expected[i]) begin
         if (wrong < 5) $display("  calc sweep job %0d: seen %p expected %p", i, sweep_seen[i], expected[i]);
@@ -774,7 +787,7 @@
     sweep_write_allow <= write_allow;
     @(posedge clk);
     sweep_valid <= 1'b0;
-    wait_cycles(8);
+    wait_cycles(CALC_CYCLES + 2);
     check(sweep_seen.size() == 1, {name, ": one schedule"});
     seen = (sweep_seen.size() > 0) ? sweep_seen[0] : '0;
     case (kind)

@@ -7,9 +7,9 @@
   // Drain cycles of one write burst (Admission)
   localparam longint unsigned REVIEW_BURST_DRAIN = 112;
   // Check delays of the Admission section: a window head is checked when the timebase equals
-  // R - ADMIT_WINDOW + 7, a head that lands 9 cycles after its last read beat
-  localparam longint unsigned REVIEW_WINDOW_CHECK = 7;
-  localparam longint unsigned REVIEW_LAND_CHECK = 9;
+  // R - ADMIT_WINDOW + 16, a head that lands 18 cycles after its last read beat
+  localparam longint unsigned REVIEW_WINDOW_CHECK = 16;
+  localparam longint unsigned REVIEW_LAND_CHECK = 18;
   localparam longint unsigned REVIEW_LEAD = 32;
   // msv_dma_rd registers the descriptor response, so it reaches msv_cmd one cycle after the
   // last read beat at the AXI port
@@ -292,7 +292,7 @@
   endtask
 
   // A ring 0 head of the next slot becomes known while the ring 1 head is being checked, which
-  // entered the window at timebase e and is checked at e + 7. The check is cancelled and the
+  // entered the window at timebase e and is checked at e + 16. The check is cancelled and the
   // ring 0 head, with the earlier release, is admitted first.
   task automatic test_higher_known(input longint unsigned offset);
     job_desc_t high;
@@ -332,9 +332,9 @@
   endtask
 
   // A CRING_TAIL write that lets ring 1 fetch, around the selection of a ring 0 head at its
-  // lead limit (ADMIT_WINDOW = PREFETCH_ALLOW + 39). The head enters the window at e and is
-  // checked at e + 7. A write at e - 1 makes ring 1 refill from e, which holds the selection
-  // past the lead, and a write at e + 7 comes after the selection. Between the two the outcome
+  // lead limit (ADMIT_WINDOW = PREFETCH_ALLOW + 48). The head enters the window at e and is
+  // checked at e + 16. A write at e - 1 makes ring 1 refill from e, which holds the selection
+  // past the lead, and a write at e + 16 comes after the selection. Between the two the outcome
   // turns once, at the selection cycle, because a write in the selection cycle lets the
   // selection go ahead. Returns whether the head was admitted.
   task automatic tail_at_selection(input int offset, output bit admitted);
@@ -443,7 +443,7 @@
     wr(R_ADMIT_WINDOW, 32'(REVIEW_WINDOW));
   endtask
 
-  // Offsets from e - 1 to e + 7 of the event that lets ring 1 fetch. Returns the first offset
+  // Offsets from e - 1 to e + 16 of the event that lets ring 1 fetch. Returns the first offset
   // at which the head is admitted, or -2 when the outcome does not turn exactly once.
   task automatic sweep_refill(input bit by_record, output int turn);
     bit admitted[int];
@@ -481,8 +481,8 @@
           tail_turn, record_turn));
   endtask
 
-  // A head that is eligible when it lands is checked 9 cycles after its last read beat, so
-  // R = beat + PREFETCH_ALLOW + 41 is admitted and one cycle less is not. The beat is one
+  // A head that is eligible when it lands is checked 18 cycles after its last read beat, so
+  // R = beat + PREFETCH_ALLOW + 50 is admitted and one cycle less is not. The beat is one
   // cycle before the response lands at msv_cmd.
   task automatic test_landed_lead(input int delta);
     job_desc_t d;
@@ -511,6 +511,49 @@
     end else begin
       expect_not_run(rec, d, 0, OUTCOME_RELEASE_CONFLICT, name);
     end
+  endtask
+
+  // Decision of a head that is eligible when it lands and is admitted, with admission idle and
+  // no ring refilling: 20 + 15 cycles per compared higher-priority head after its last read
+  // beat, and its ring requests the next descriptor in the second cycle after the decision.
+  // The higher heads are known but lie far beyond the window, so they are compared and fit.
+  localparam longint unsigned REVIEW_DECISION = 20;
+  localparam longint unsigned REVIEW_DECISION_PER_HEAD = 15;
+  localparam longint unsigned REVIEW_REFETCH = 2;
+
+  task automatic test_decision_time(input int higher);
+    job_desc_t high[3];
+    job_desc_t d;
+    job_desc_t next;
+    msv_record_t rec;
+    longint unsigned beat;
+    longint unsigned expected;
+    string name;
+    name = $sformatf("decision time, %0d higher heads", higher);
+    run_one(name);
+    for (int r = 0; r <= higher; r++) ring_setup(r);
+    for (int r = 0; r < higher; r++) begin
+      high[r] = review_job(960 + r, 4, 1, 1, 4'hf);
+      high[r].release_time = timebase + 100000 + 20000 * r;
+      post(r, high[r]);
+    end
+    wait (desc_rsp_tb.size() == higher);
+    wait_cycles(20);
+
+    desc_req_tb.delete();
+    d = review_job(970, 4, 1, 1, 4'hf);
+    d.release_time = timebase + 3000;
+    next = review_job(971, 4, 1, 1, 4'hf);
+    next.release_time = timebase + 60000;
+    post(higher, d);
+    post(higher, next);
+    take_record(rec, 30000);
+    expect_ran(rec, d, higher, d.release_time, name);
+    beat = desc_rsp_tb[higher] - REVIEW_DESC_RSP_DELAY;
+    expected = beat + REVIEW_DECISION + REVIEW_DECISION_PER_HEAD * longint'(higher) + REVIEW_REFETCH;
+    check(desc_req_tb.size() >= 2 && desc_req_tb[1] == expected, $sformatf(
+          "%s: next descriptor requested at %0d expected %0d (last read beat %0d)", name,
+          (desc_req_tb.size() >= 2) ? desc_req_tb[1] : 0, expected, beat));
   endtask
 
   // A slot-relative release fixed at strobe n that lies beyond strobes n + 1 and n + 2 stands
@@ -747,7 +790,7 @@
   endtask
 
   // A WRITE_ALLOW write in one cycle around the admission check of a window head, which is
-  // selected when the timebase equals e + 1 (e = R - ADMIT_WINDOW) and checked at e + 7. The job
+  // selected when the timebase equals e + 1 (e = R - ADMIT_WINDOW) and checked at e + 16. The job
   // reads WRITE_ALLOW in the cycle after its selection, so it takes a write whose access phase
   // is at e + 1 or earlier.
   localparam longint unsigned REVIEW_WINDOW_SELECT = 1;
@@ -871,6 +914,9 @@
       test_higher_known(5);
     end
     if (chosen("refill at selection")) test_refill_at_selection();
+    if (chosen("decision time")) begin
+      for (int higher = 0; higher <= 3; higher++) test_decision_time(higher);
+    end
     if (chosen("landed lead")) begin
       test_landed_lead(-1);
       test_landed_lead(0);

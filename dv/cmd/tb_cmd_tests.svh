@@ -151,6 +151,7 @@
     desc_fetch_cyc.delete();
     desc_fetch_addr.delete();
     desc_rsp_tb.delete();
+    desc_req_tb.delete();
     pf_q.delete();
     exp_q.delete();
     exp_b_q.delete();
@@ -1360,6 +1361,7 @@
 
   // +TEST=<name> runs one test alone
   string only_test = "";
+  localparam int unsigned CALC_SWEEP_JOBS = 20000;
 
   function automatic bit chosen(input string name);
     return only_test == "" || only_test == name;
@@ -1471,9 +1473,24 @@
       run_one("what-if rings close");
       test_whatif_rings(296, 2641, 3609, 10);
     end
+    // A job takes CALC_CYCLES + 2 cycles, so the sweep runs in parts of at most
+    // CALC_SWEEP_JOBS jobs, each within the cycle watchdog of one test
     if (chosen("calc sweep")) begin
-      run_one("calc sweep");
-      test_calc_sweep();
+      int unsigned first;
+      first = 1;
+      while (first <= K_MAX) begin
+        int unsigned last;
+        int unsigned jobs;
+        last = first;
+        jobs = first * (M_MAX - first + 1);
+        while ((last < K_MAX) && (jobs + (last + 1) * (M_MAX - last) <= CALC_SWEEP_JOBS)) begin
+          last++;
+          jobs += last * (M_MAX - last + 1);
+        end
+        run_one($sformatf("calc sweep, K %0d to %0d", first, last));
+        test_calc_sweep(first, last);
+        first = last + 1;
+      end
     end
     if (chosen("calc bursts")) begin
       run_one("calc bursts");

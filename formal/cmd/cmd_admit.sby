@@ -1,8 +1,8 @@
-# Admission proofs at K_MAX = 4. From reset the first job is admitted in cycle 9 (selection,
-# five calculator stages, the check of higher heads, commit), and the second one in cycle 18
-# at the earliest. The reservation proof runs to depth 20 so that the second admission is
-# checked against the first one's reservations. The schedule proof stops at depth 10, the
-# first admission, because the latency checks of cycle 9 alone take about two minutes.
+# Admission proofs at K_MAX = 4. From reset the first job is admitted in cycle 18 (selection,
+# 14 cycles of the calculator, the check of higher heads, commit), and the second one in cycle
+# 36 at the earliest. The reservation proof runs to depth 37 so that the second admission is
+# checked against the first one's reservations. The schedule proof stops at depth 19, the
+# first admission, and assumes what the calculator's steps task proves.
 [tasks]
 admit
 sched
@@ -10,15 +10,15 @@ cover
 
 [options]
 admit: mode bmc
-admit: depth 20
+admit: depth 37
 sched: mode bmc
-sched: depth 10
+sched: depth 19
 cover: mode cover
-cover: depth 20
+cover: depth 37
 
 [engines]
 admit: abc bmc3
-sched: abc bmc3 -c
+sched: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -19,7 +19,12 @@ module msv_cmd_admit_formal
 
   localparam int unsigned TIME_BITS = 12;
   // State encoding of msv_cmd_admit, whose enum cannot be named across the hierarchy
+  localparam logic [2:0] ADMIT_IDLE = 3'd0;
   localparam logic [2:0] ADMIT_CALC_CAND = 3'd1;
+  // Cycles of one schedule, and of each higher-priority head compared after the candidate's
+  // check (interface specification, Admission)
+  localparam int unsigned CALC_CYCLES = 14;
+  localparam int unsigned HEAD_CYCLES = 15;
 
   logic rst_n;
   logic init_q = 1'b1;
@@ -109,6 +114,87 @@ module msv_cmd_admit_formal
     if ((u_admit.state_q == ADMIT_CALC_CAND) && u_admit.calc_out_valid) check_time_q <= time_now;
   end
 
+  // Cycles since the candidate's schedule was started, and the decision cycles that the
+  // specification allows for it: its own check plus one, each compared head's plus one, or
+  // two after the last compared head when it is admitted
+  logic [7:0] decision_age_q;
+  logic computed_q;
+  logic [2:0] compared;
+  logic decision_on_time;
+
+  always_ff @(posedge clk) begin
+    if (u_admit.state_q == ADMIT_IDLE) computed_q <= u_admit.calc_valid;
+    if ((u_admit.state_q == ADMIT_IDLE) && u_admit.calc_valid) begin
+      decision_age_q <= 8'd1;
+    end else if (decision_age_q != '1) begin
+      decision_age_q <= decision_age_q + 8'd1;
+    end
+  end
+
+  always_comb begin
+    compared = '0;
+    for (int r = 0; r < RINGS; r++) compared += 3'(u_admit.higher_seen_q[r]);
+    decision_on_time = 1'b0;
+    if (admitted) begin
+      decision_on_time = (decision_age_q == 8'(CALC_CYCLES + 2 + HEAD_CYCLES * compared));
+    end else begin
+      for (int unsigned j = 0; j < RINGS; j++) begin
+        if ((j <= compared) && (decision_age_q == 8'(CALC_CYCLES + 1 + HEAD_CYCLES * j))) begin
+          decision_on_time = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Table latencies of each schedule, taken in the cycle of its step from the calculator's own
+  // descriptor register and kept for the candidate. That each step adds exactly its table
+  // latency is proven from every state by the calculator's steps task, and is assumed here,
+  // because matching the calculator's table against the latency functions again in every
+  // cycle of this proof did not finish.
+  localparam int unsigned STEP_GRAM = 1;
+  localparam int unsigned STEP_UB = 5;
+
+  msv_desc_t calc_desc;
+  logic [CYCLE_W-1:0] increment;
+  logic [5:1][CYCLE_W-1:0] lat;
+  logic [5:1][CYCLE_W-1:0] lat_q;
+  logic [5:1][CYCLE_W-1:0] cand_lat_q;
+  logic [7:0] cand_m_q;
+  logic [7:0] cand_k_q;
+  logic [7:0] cand_t_q;
+  logic [4:0] cand_iters_q;
+
+  assign calc_desc = u_admit.u_calc.desc_q;
+  assign increment = u_admit.u_calc.mac_addend + CYCLE_W'(u_admit.u_calc.mac_product);
+  assign lat[1] = CYCLE_W'(lat_gram(int'(calc_desc.m), int'(calc_desc.k)));
+  assign lat[2] = CYCLE_W'(lat_hh(int'(calc_desc.k)));
+  assign lat[3] = CYCLE_W'(lat_dc(int'(calc_desc.k), int'(calc_desc.iters)));
+  assign lat[4] = CYCLE_W'(lat_back(int'(calc_desc.k), int'(calc_desc.t)));
+  assign lat[5] = CYCLE_W'(lat_ub(int'(calc_desc.m), int'(calc_desc.k), int'(calc_desc.t)));
+
+  always_comb begin
+    if (CHECK_SCHED && (calc_desc.k >= 8'd1) && (calc_desc.k <= 8'(K_MAX))
+        && (calc_desc.m >= calc_desc.k) && (calc_desc.m <= 8'(M_MAX)) && (calc_desc.t >= 8'd1)
+        && (calc_desc.t <= calc_desc.k) && (calc_desc.iters != '0)) begin
+      for (int unsigned step = STEP_GRAM; step <= STEP_UB; step++) begin
+        if (int'(u_admit.u_calc.step_q) == step) assume (increment == lat[step]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned step = STEP_GRAM; step <= STEP_UB; step++) begin
+      if (int'(u_admit.u_calc.step_q) == step) lat_q[step] <= lat[step];
+    end
+    if ((u_admit.state_q == ADMIT_CALC_CAND) && u_admit.calc_out_valid) begin
+      cand_lat_q <= lat_q;
+      cand_m_q <= calc_desc.m;
+      cand_k_q <= calc_desc.k;
+      cand_t_q <= calc_desc.t;
+      cand_iters_q <= calc_desc.iters;
+    end
+  end
+
   always_comb begin
     if (rst_n && CHECK_RESV) begin
       // Only a head that is there is taken
@@ -126,16 +212,22 @@ module msv_cmd_admit_formal
       end
       // The release leaves room for the prefetch, counted from the candidate's check
       if (admitted) assert (cycle_ge(s.stage1_start, check_time_q + CYCLE_W'(prefetch_allow_q) + CYCLE_W'(32)));
+      // One schedule at a time, and a computed candidate is decided on time
+      if (u_admit.calc_valid && !u_admit.calc_flush) assert (u_admit.u_calc.step_q == '0);
+      if (admit_jobs_valid && computed_q) assert (decision_on_time);
     end
     if (rst_n && CHECK_SCHED) begin
-      // Stage 1 starts at the release, each stage after the previous one's latency
+      // Stage 1 starts at the release, each stage after the previous one's table latency, all
+      // of the admitted descriptor
       if (admitted) begin
+        assert ((cand_m_q == d.m) && (cand_k_q == d.k) && (cand_t_q == d.t)
+            && (cand_iters_q == d.iters));
         assert ((s.stage1_start == u_admit.cand_release_q + time_offset)
-            && (s.stage2_start - s.stage1_start == CYCLE_W'(lat_gram(int'(d.m), int'(d.k))))
-            && (s.stage3_start - s.stage2_start == CYCLE_W'(lat_hh(int'(d.k))))
-            && (s.stage4_start - s.stage3_start == CYCLE_W'(lat_dc(int'(d.k), int'(d.iters))))
-            && (s.stage5_start - s.stage4_start == CYCLE_W'(lat_back(int'(d.k), int'(d.t))))
-            && (s.stage5_finish - s.stage5_start == CYCLE_W'(lat_ub(int'(d.m), int'(d.k), int'(d.t)))));
+            && (s.stage2_start - s.stage1_start == cand_lat_q[1])
+            && (s.stage3_start - s.stage2_start == cand_lat_q[2])
+            && (s.stage4_start - s.stage3_start == cand_lat_q[3])
+            && (s.stage5_start - s.stage4_start == cand_lat_q[4])
+            && (s.stage5_finish - s.stage5_start == cand_lat_q[5]));
       end
     end
   end

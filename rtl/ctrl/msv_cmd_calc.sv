@@ -1,10 +1,9 @@
-// Schedule calculator: stage starts, finishes and export bank ends of one job.
-// The stage latencies come from the msv_sched_pkg functions, and the sums are split
-// over five register stages so no stage adds more than four operands.
-// The drain bound of a bank counts the write bursts of its export. We find the page offset of
-// every column in parallel in the first stage, and count the columns that a 4 KB boundary
-// splits in the second. A write allowance above the share latency is booked again for every
-// full share of five bursts behind the first five.
+// Schedule calculator: stage starts and finish, export bank ends and prefetch limits of one job.
+// Admission asks for one schedule at a time, so we walk it with one multiply-accumulate, one time
+// a step, and answer 14 cycles after the request. The parts of each stage latency that depend on
+// K alone come from a constant table per K, built at elaboration from the msv_sched_pkg latency
+// functions. The drain bound of a bank counts the write bursts of its export, with the page
+// offset of every column found in parallel.
 module msv_cmd_calc
   import msv_pkg::*;
   import msv_sched_pkg::*;
@@ -22,153 +21,203 @@ module msv_cmd_calc
     output msv_sched_t               calc_admit_sched
 );
 
-  localparam int unsigned STAGES = 5;
-  localparam int unsigned OFFSET_W = 40;
   localparam int unsigned LEAD_MARGIN = 32;
+  localparam int unsigned FACTOR_W = 8;
+  localparam int unsigned COEFF_W = 32;
+  localparam int unsigned PRODUCT_W = FACTOR_W + COEFF_W;
+  localparam int unsigned GROUP_LOG2_W = 2;
 
-  // Rounds times the excess allowance, one shifted copy per bit of the rounds
-  function automatic logic [OFFSET_W-1:0] share_extra(input logic [SHARE_ROUNDS_W-1:0] rounds,
-                                                      input logic [OFFSET_W-1:0] excess);
-    logic [OFFSET_W-1:0] sum;
-    sum = '0;
-    for (int unsigned i = 0; i < SHARE_ROUNDS_W; i++) begin
-      if (rounds[i]) sum = sum + (excess << i);
+  // Latency parts of one K. A latency is a base plus a slope times M, iters or T, and the
+  // Gram latency has a second line from M = GRAM_LANES on, where a pass covers all M rows.
+  typedef struct packed {
+    logic [LAT_W-1:0] gram_low_base;
+    logic [LAT_W-1:0] gram_low_slope;
+    logic [LAT_W-1:0] gram_high_base;
+    logic [LAT_W-1:0] gram_high_slope;
+    logic [LAT_W-1:0] hh;
+    logic [LAT_W-1:0] dc_base;
+    logic [LAT_W-1:0] dc_slope;
+    logic [LAT_W-1:0] back_base;
+    logic [LAT_W-1:0] back_slope;
+    logic [LAT_W-1:0] ub_base;
+    logic [GROUP_LOG2_W-1:0] ub_group_log2;
+  } entry_t;
+
+  typedef entry_t [K_MAX:0] table_t;
+
+  // The U builder takes 2^g columns a pass. g is the largest value for which the first 2^g
+  // columns of a job with M = 4 all fall in the first pass, one quad row each.
+  function automatic logic [GROUP_LOG2_W-1:0] ub_group_log2(input int unsigned k);
+    logic [GROUP_LOG2_W-1:0] group_log2;
+    int unsigned added;
+    group_log2 = '0;
+    for (int unsigned g = 1; g < (1 << GROUP_LOG2_W) - 1; g++) begin
+      added = lat_ub(4, k, 1 << g) - lat_ub(4, k, 1);
+      if ((int'(group_log2) == g - 1) && (added == (1 << g) - 1)) group_log2 = GROUP_LOG2_W'(g);
     end
-    return sum;
+    return group_log2;
   endfunction
 
-  typedef struct packed {
-    logic [CYCLE_W-1:0] release_time;
-    logic [OFFSET_W-1:0] lat1;
-    logic [OFFSET_W-1:0] lat2;
-    logic [OFFSET_W-1:0] lat3;
-    logic [OFFSET_W-1:0] lat4;
-    logic [OFFSET_W-1:0] lat5;
-    logic [OFFSET_W-1:0] prefetch_allow;
-    logic [OFFSET_W-1:0] write_allow;
-    logic [OFFSET_W-1:0] write_excess;
-    logic [SEGMENT_BEATS_W-1:0] gram_beats;
-    logic [WRITE_PAGE_W-1:0] gram_offset;
-    logic sigma_split;
-    logic [K_MAX-1:0] v_split;
-    logic [K_MAX-1:0] u_split;
-    logic [1:0] u_column_bursts;
-    logic [7:0] columns;
-    logic [2:0] granules;
-    logic want_gram;
-    logic want_sigma;
-    logic want_v;
-    logic want_u;
-    logic u_int16;
-  } lat_t;
+  function automatic entry_t table_entry(input int unsigned k);
+    entry_t entry;
+    int unsigned gram_low_slope;
+    int unsigned gram_high_slope;
+    int unsigned back_slope;
+    gram_low_slope = lat_gram(2, k) - lat_gram(1, k);
+    gram_high_slope = lat_gram(GRAM_LANES + 1, k) - lat_gram(GRAM_LANES, k);
+    back_slope = (k > 1) ? lat_back(k, 2) - lat_back(k, 1) : 0;
+    entry.gram_low_base = LAT_W'(lat_gram(1, k) - gram_low_slope);
+    entry.gram_low_slope = LAT_W'(gram_low_slope);
+    entry.gram_high_base = LAT_W'(lat_gram(GRAM_LANES, k) - gram_high_slope * GRAM_LANES);
+    entry.gram_high_slope = LAT_W'(gram_high_slope);
+    entry.hh = LAT_W'(lat_hh(k));
+    entry.dc_base = LAT_W'(lat_dc(k, 0));
+    entry.dc_slope = LAT_W'(lat_dc(k, 1) - lat_dc(k, 0));
+    entry.back_base = LAT_W'(lat_back(k, 1) - back_slope);
+    entry.back_slope = LAT_W'(back_slope);
+    entry.ub_base = LAT_W'(lat_ub(0, k, 1));
+    entry.ub_group_log2 = ub_group_log2(k);
+    return entry;
+  endfunction
 
-  typedef struct packed {
-    logic [CYCLE_W-1:0] release_time;
-    logic [OFFSET_W-1:0] off2;
-    logic [OFFSET_W-1:0] off3;
-    logic [OFFSET_W-1:0] off4;
-    logic [OFFSET_W-1:0] off5;
-    logic [OFFSET_W-1:0] off_finish;
-    logic [OFFSET_W-1:0] prefetch_allow;
-    logic [OFFSET_W-1:0] write_allow;
-    logic [OFFSET_W-1:0] write_excess;
-    logic [BURSTS_W-1:0] gram_bursts;
-    logic [BURSTS_W-1:0] sv_bursts;
-    logic [BURSTS_W-1:0] u_bursts;
-    logic [SHARE_ROUNDS_W-1:0] gram_rounds;
-    logic [SHARE_ROUNDS_W-1:0] sv_rounds;
-    logic [SHARE_ROUNDS_W-1:0] u_rounds;
-    logic [2:0] granules;
-    logic want_gram;
-    logic want_sv;
-    logic want_u;
-  } part_t;
+  function automatic table_t schedule_table();
+    table_t entries;
+    entries[0] = '0;
+    for (int unsigned k = 1; k <= K_MAX; k++) entries[k] = table_entry(k);
+    return entries;
+  endfunction
 
-  typedef struct packed {
-    logic [CYCLE_W-1:0] release_time;
-    logic [OFFSET_W-1:0] off2;
-    logic [OFFSET_W-1:0] off3;
-    logic [OFFSET_W-1:0] off4;
-    logic [OFFSET_W-1:0] off5;
-    logic [OFFSET_W-1:0] off_finish;
-    logic [OFFSET_W-1:0] drain_gram;
-    logic [OFFSET_W-1:0] drain_sv;
-    logic [OFFSET_W-1:0] drain_u;
-    logic [OFFSET_W-1:0] extra_gram;
-    logic [OFFSET_W-1:0] extra_sv;
-    logic [OFFSET_W-1:0] extra_u;
-    logic [OFFSET_W-1:0] prefetch_allow;
-    logic [2:0] granules;
-    logic want_gram;
-    logic want_sv;
-    logic want_u;
-  } offset_t;
+  localparam table_t TABLE = schedule_table();
 
-  logic [STAGES-1:0] valid_q;
+  typedef enum logic [3:0] {
+    STEP_IDLE,
+    STEP_GRAM,
+    STEP_HH,
+    STEP_DC,
+    STEP_BACK,
+    STEP_UB,
+    STEP_PREFETCH,
+    STEP_LEAD,
+    STEP_GRAM_DRAIN,
+    STEP_GRAM_SHARE,
+    STEP_SV_DRAIN,
+    STEP_SV_SHARE,
+    STEP_U_DRAIN,
+    STEP_U_SHARE
+  } step_e;
+
+  step_e step_q;
+  logic done_q;
+
   // Only the job dimensions, output mask and export addresses of the descriptor are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  msv_desc_t desc_s1;
+  msv_desc_t desc_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CYCLE_W-1:0] release_s1;
-  logic [OFFSET_W-1:0] prefetch_allow_s1;
-  logic [OFFSET_W-1:0] write_allow_s1;
-  logic [OFFSET_W-1:0] write_excess_s1;
-  logic [SEGMENT_BEATS_W-1:0] sigma_beats_s1;
-  logic [SEGMENT_BEATS_W-1:0] v_beats_s1;
-  logic [SEGMENT_BEATS_W-1:0] u_beats_s1;
-  logic [WRITE_PAGE_W-1:0] sigma_offset_s1;
-  logic [WRITE_PAGE_W-1:0] v_offset_s1;
-  logic [WRITE_PAGE_W-1:0] v_pitch_s1;
-  logic [WRITE_PAGE_W-1:0] u_offset_s1;
-  logic [WRITE_PAGE_W-1:0] u_pitch_s1;
-  logic [K_MAX-1:0] v_split_s1;
-  logic [K_MAX-1:0] u_split_s1;
-  lat_t lat_s2;
-  logic gram_split_s2;
-  logic [K_W-1:0] v_splits_s2;
-  logic [K_W-1:0] u_splits_s2;
-  logic [BURSTS_W-1:0] gram_bursts_s2;
-  logic [BURSTS_W-1:0] sv_bursts_s2;
-  logic [BURSTS_W-1:0] u_bursts_s2;
-  part_t part_s3;
-  offset_t off_s4;
-  msv_sched_t sched_s5;
+  logic [31:0] prefetch_allow_q;
+  logic [31:0] write_allow_q;
+  logic [CYCLE_W-1:0] acc_q;
+  msv_sched_t sched_q;
 
+  entry_t entry;
+  logic [M_W-1:0] quads;
+  logic [K_W-1:0] ub_passes;
+  logic [K_W-1:0] ub_last;
+  logic [FACTOR_W-1:0] ub_weight;
+  logic [COEFF_W-1:0] write_excess;
+
+  logic [SEGMENT_BEATS_W-1:0] gram_beats;
+  logic [SEGMENT_BEATS_W-1:0] sigma_beats;
+  logic [SEGMENT_BEATS_W-1:0] v_beats;
+  logic [SEGMENT_BEATS_W-1:0] u_beats;
+  logic [WRITE_PAGE_W-1:0] gram_offset;
+  logic [WRITE_PAGE_W-1:0] sigma_offset;
+  logic [WRITE_PAGE_W-1:0] v_offset;
+  logic [WRITE_PAGE_W-1:0] v_pitch;
+  logic [WRITE_PAGE_W-1:0] u_offset;
+  logic [WRITE_PAGE_W-1:0] u_pitch;
+  logic [K_MAX-1:0] v_split;
+  logic [K_MAX-1:0] u_split;
+  logic gram_split_q;
+  logic sigma_split_q;
+  logic [K_MAX-1:0] v_split_q;
+  logic [K_MAX-1:0] u_split_q;
+  logic [BURSTS_W-1:0] gram_bursts;
+  logic [BURSTS_W-1:0] sv_bursts;
+  logic [BURSTS_W-1:0] u_bursts;
+  logic [BURSTS_W-1:0] gram_bursts_q;
+  logic [BURSTS_W-1:0] sv_bursts_q;
+  logic [BURSTS_W-1:0] u_bursts_q;
+  logic [SHARE_ROUNDS_W-1:0] gram_rounds_q;
+  logic [SHARE_ROUNDS_W-1:0] sv_rounds_q;
+  logic [SHARE_ROUNDS_W-1:0] u_rounds_q;
+
+  logic [CYCLE_W-1:0] mac_source;
+  logic [CYCLE_W-1:0] mac_addend;
+  logic [FACTOR_W-1:0] mac_factor;
+  logic [COEFF_W-1:0] mac_coeff;
+  logic [PRODUCT_W-1:0] mac_product;
+  logic [CYCLE_W-1:0] mac_result;
+
+  // Steps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
+      step_q <= STEP_IDLE;
+      done_q <= 1'b0;
     end else if (calc_flush) begin
-      valid_q <= '0;
+      step_q <= STEP_IDLE;
+      done_q <= 1'b0;
     end else begin
-      valid_q <= {valid_q[STAGES-2:0], admit_calc_valid};
+      done_q <= (step_q == STEP_U_SHARE);
+      if (admit_calc_valid) begin
+        step_q <= STEP_GRAM;
+      end else if (step_q == STEP_U_SHARE) begin
+        step_q <= STEP_IDLE;
+      end else if (step_q != STEP_IDLE) begin
+        step_q <= step_e'(step_q + 1'b1);
+      end
     end
   end
 
-  // Inputs
+  // Request
   always_ff @(posedge clk) begin
     if (admit_calc_valid) begin
-      desc_s1 <= admit_calc_desc;
-      release_s1 <= admit_calc_release;
-      prefetch_allow_s1 <= OFFSET_W'(admit_calc_prefetch_allow);
-      write_allow_s1 <= OFFSET_W'(admit_calc_write_allow);
+      desc_q <= admit_calc_desc;
+      prefetch_allow_q <= admit_calc_prefetch_allow;
+      write_allow_q <= admit_calc_write_allow;
     end
   end
 
+  // Table entry, selected by a compare per K so that synthesis builds it as logic and not as
+  // a ROM macro
+  always_comb begin
+    entry = '0;
+    for (int unsigned k = 1; k <= K_MAX; k++) begin
+      if (desc_q.k == 8'(k)) entry = TABLE[k];
+    end
+  end
+
+  // The U builder's weight of one quad row, 4 per pass and 1 per last column
+  assign quads = M_W'((desc_q.m + 8'd3) >> 2);
+  assign ub_passes = K_W'((desc_q.t + (8'd1 << entry.ub_group_log2) - 8'd1) >> entry.ub_group_log2);
+  assign ub_last = K_W'(desc_q.t) - ((ub_passes - K_W'(1)) << entry.ub_group_log2);
+  assign ub_weight = (FACTOR_W'(ub_passes) << 2) + FACTOR_W'(ub_last);
+
   // Allowance beyond the share latency
-  assign write_excess_s1 = (write_allow_s1 > OFFSET_W'(SHARE_LATENCY)) ?
-      write_allow_s1 - OFFSET_W'(SHARE_LATENCY) : '0;
+  assign write_excess = (write_allow_q > 32'(SHARE_LATENCY)) ? write_allow_q - 32'(SHARE_LATENCY) :
+      '0;
 
   // Export segments
-  assign sigma_beats_s1 = SEGMENT_BEATS_W'((desc_s1.t + 8'd3) >> 2);
-  assign v_beats_s1 = SEGMENT_BEATS_W'((desc_s1.k + 8'd3) >> 2);
-  assign u_beats_s1 = desc_s1.u_int16 ? SEGMENT_BEATS_W'((desc_s1.m + 8'd7) >> 3)
-                                      : SEGMENT_BEATS_W'((desc_s1.m + 8'd3) >> 2);
-  assign sigma_offset_s1 = desc_s1.sv_addr[WRITE_PAGE_LSB+:WRITE_PAGE_W];
-  assign v_offset_s1 = sigma_offset_s1 + WRITE_PAGE_W'(V_START_BEATS);
-  assign v_pitch_s1 = WRITE_PAGE_W'(v_beats_s1);
-  assign u_offset_s1 = desc_s1.u_addr[WRITE_PAGE_LSB+:WRITE_PAGE_W] +
-      WRITE_PAGE_W'(desc_s1.u_int16);
-  assign u_pitch_s1 = desc_s1.u_stride[WRITE_PAGE_LSB+:WRITE_PAGE_W];
+  assign gram_beats = SEGMENT_BEATS_W'(beats_gram(desc_q.k));
+  assign sigma_beats = SEGMENT_BEATS_W'((desc_q.t + 8'd3) >> 2);
+  assign v_beats = SEGMENT_BEATS_W'((desc_q.k + 8'd3) >> 2);
+  assign u_beats = desc_q.u_int16 ? SEGMENT_BEATS_W'((desc_q.m + 8'd7) >> 3)
+                                  : SEGMENT_BEATS_W'((desc_q.m + 8'd3) >> 2);
+  assign gram_offset = desc_q.gram_addr[WRITE_PAGE_LSB+:WRITE_PAGE_W];
+  assign sigma_offset = desc_q.sv_addr[WRITE_PAGE_LSB+:WRITE_PAGE_W];
+  assign v_offset = sigma_offset + WRITE_PAGE_W'(V_START_BEATS);
+  assign v_pitch = WRITE_PAGE_W'(v_beats);
+  assign u_offset = desc_q.u_addr[WRITE_PAGE_LSB+:WRITE_PAGE_W] + WRITE_PAGE_W'(desc_q.u_int16);
+  assign u_pitch = desc_q.u_stride[WRITE_PAGE_LSB+:WRITE_PAGE_W];
 
   // Columns split at a page boundary
   for (genvar column = 0; column < K_MAX; column++) begin : g_column
@@ -177,144 +226,155 @@ module msv_cmd_calc
     logic [WRITE_PAGE_W-1:0] u_start;
     logic used;
 
-    assign v_start = v_offset_s1 + v_pitch_s1 * Index;
-    assign u_start = u_offset_s1 + u_pitch_s1 * Index;
-    assign used = 8'(column) < desc_s1.t;
-    assign v_split_s1[column] = used && page_split(v_start, v_beats_s1);
-    assign u_split_s1[column] = used && page_split(u_start, u_beats_s1);
+    assign v_start = v_offset + v_pitch * Index;
+    assign u_start = u_offset + u_pitch * Index;
+    assign used = 8'(column) < desc_q.t;
+    assign v_split[column] = used && page_split(v_start, v_beats);
+    assign u_split[column] = used && page_split(u_start, u_beats);
   end
 
-  // Stage latencies and export segments
   always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
-      int unsigned m;
-      int unsigned k;
-      int unsigned t;
-      int unsigned iters;
-      m = int'(desc_s1.m);
-      k = int'(desc_s1.k);
-      t = int'(desc_s1.t);
-      iters = int'(desc_s1.iters);
-      lat_s2.release_time <= release_s1;
-      lat_s2.lat1 <= OFFSET_W'(lat_gram(m, k));
-      lat_s2.lat2 <= OFFSET_W'(lat_hh(k));
-      lat_s2.lat3 <= OFFSET_W'(lat_dc(k, iters));
-      lat_s2.lat4 <= OFFSET_W'(lat_back(k, t));
-      lat_s2.lat5 <= OFFSET_W'(lat_ub(m, k, t));
-      lat_s2.prefetch_allow <= prefetch_allow_s1;
-      lat_s2.write_allow <= write_allow_s1;
-      lat_s2.write_excess <= write_excess_s1;
-      lat_s2.gram_beats <= SEGMENT_BEATS_W'(beats_gram(desc_s1.k));
-      lat_s2.gram_offset <= desc_s1.gram_addr[WRITE_PAGE_LSB+:WRITE_PAGE_W];
-      lat_s2.sigma_split <= page_split(sigma_offset_s1, sigma_beats_s1);
-      lat_s2.v_split <= v_split_s1;
-      lat_s2.u_split <= u_split_s1;
-      lat_s2.u_column_bursts <= 2'(bursts_unsplit(u_beats_s1));
-      lat_s2.columns <= desc_s1.t;
-      lat_s2.granules <= 3'((desc_s1.m + 8'(GRANULE_ROWS - 1)) >> $clog2(GRANULE_ROWS));
-      lat_s2.want_gram <= desc_s1.out_mask[OUT_GRAM];
-      lat_s2.want_sigma <= desc_s1.out_mask[OUT_SIGMA];
-      lat_s2.want_v <= desc_s1.out_mask[OUT_V];
-      lat_s2.want_u <= desc_s1.out_mask[OUT_U];
-      lat_s2.u_int16 <= desc_s1.u_int16;
+    if (step_q == STEP_GRAM) begin
+      gram_split_q <= page_split(gram_offset, gram_beats);
+      sigma_split_q <= page_split(sigma_offset, sigma_beats);
+      v_split_q <= v_split;
+      u_split_q <= u_split;
     end
   end
 
   // Burst counts
-  assign gram_split_s2 = page_split(lat_s2.gram_offset, lat_s2.gram_beats);
-  assign v_splits_s2   = count_ones(lat_s2.v_split);
-  assign u_splits_s2   = count_ones(lat_s2.u_split);
-
   always_comb begin
     logic [BURSTS_W-1:0] sigma_bursts;
     logic [BURSTS_W-1:0] v_bursts;
     logic [BURSTS_W-1:0] u_column_bursts;
-    sigma_bursts = BURSTS_W'(1) + BURSTS_W'(lat_s2.sigma_split);
-    v_bursts = BURSTS_W'(lat_s2.columns) + BURSTS_W'(v_splits_s2);
-    u_column_bursts = BURSTS_W'(lat_s2.columns) * BURSTS_W'(lat_s2.u_column_bursts);
-    gram_bursts_s2 = bursts_unsplit(lat_s2.gram_beats) + BURSTS_W'(gram_split_s2);
-    sv_bursts_s2 = (lat_s2.want_sigma ? sigma_bursts : '0) + (lat_s2.want_v ? v_bursts : '0);
-    u_bursts_s2 = BURSTS_W'(lat_s2.u_int16) + u_column_bursts + BURSTS_W'(u_splits_s2);
+    sigma_bursts = BURSTS_W'(1) + BURSTS_W'(sigma_split_q);
+    v_bursts = BURSTS_W'(desc_q.t) + BURSTS_W'(count_ones(v_split_q));
+    u_column_bursts = BURSTS_W'(desc_q.t) * BURSTS_W'(bursts_unsplit(u_beats));
+    gram_bursts = bursts_unsplit(gram_beats) + BURSTS_W'(gram_split_q);
+    sv_bursts = (desc_q.out_mask[OUT_SIGMA] ? sigma_bursts : '0) +
+        (desc_q.out_mask[OUT_V] ? v_bursts : '0);
+    u_bursts = BURSTS_W'(desc_q.u_int16) + u_column_bursts + BURSTS_W'(count_ones(u_split_q));
   end
 
-  // Partial sums
   always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      part_s3.release_time <= lat_s2.release_time;
-      part_s3.off2 <= lat_s2.lat1;
-      part_s3.off3 <= lat_s2.lat1 + lat_s2.lat2;
-      part_s3.off4 <= lat_s2.lat3;
-      part_s3.off5 <= lat_s2.lat3 + lat_s2.lat4;
-      part_s3.off_finish <= lat_s2.lat5;
-      part_s3.prefetch_allow <= lat_s2.prefetch_allow;
-      part_s3.write_allow <= lat_s2.write_allow;
-      part_s3.write_excess <= lat_s2.write_excess;
-      part_s3.gram_bursts <= gram_bursts_s2;
-      part_s3.sv_bursts <= sv_bursts_s2;
-      part_s3.u_bursts <= u_bursts_s2;
-      part_s3.gram_rounds <= share_rounds(gram_bursts_s2);
-      part_s3.sv_rounds <= share_rounds(sv_bursts_s2);
-      part_s3.u_rounds <= share_rounds(u_bursts_s2);
-      part_s3.granules <= lat_s2.granules;
-      part_s3.want_gram <= lat_s2.want_gram;
-      part_s3.want_sv <= lat_s2.want_sigma || lat_s2.want_v;
-      part_s3.want_u <= lat_s2.want_u;
+    if (step_q == STEP_HH) begin
+      gram_bursts_q <= gram_bursts;
+      sv_bursts_q <= sv_bursts;
+      u_bursts_q <= u_bursts;
+      gram_rounds_q <= share_rounds(gram_bursts);
+      sv_rounds_q <= share_rounds(sv_bursts);
+      u_rounds_q <= share_rounds(u_bursts);
     end
   end
 
-  // Offsets from the release and drain bounds
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      off_s4.release_time <= part_s3.release_time;
-      off_s4.off2 <= part_s3.off2;
-      off_s4.off3 <= part_s3.off3;
-      off_s4.off4 <= part_s3.off3 + part_s3.off4;
-      off_s4.off5 <= part_s3.off3 + part_s3.off5;
-      off_s4.off_finish <= part_s3.off3 + part_s3.off5 + part_s3.off_finish;
-      off_s4.drain_gram <= OFFSET_W'(drain_cycles(part_s3.gram_bursts)) + part_s3.write_allow;
-      off_s4.drain_sv <= OFFSET_W'(drain_cycles(part_s3.sv_bursts)) + part_s3.write_allow;
-      off_s4.drain_u <= OFFSET_W'(drain_cycles(part_s3.u_bursts)) + part_s3.write_allow;
-      off_s4.extra_gram <= share_extra(part_s3.gram_rounds, part_s3.write_excess);
-      off_s4.extra_sv <= share_extra(part_s3.sv_rounds, part_s3.write_excess);
-      off_s4.extra_u <= share_extra(part_s3.u_rounds, part_s3.write_excess);
-      off_s4.prefetch_allow <= part_s3.prefetch_allow;
-      off_s4.granules <= part_s3.granules;
-      off_s4.want_gram <= part_s3.want_gram;
-      off_s4.want_sv <= part_s3.want_sv;
-      off_s4.want_u <= part_s3.want_u;
-    end
+  // Operands of each step. The drain bound of an export takes two steps, the producer's end
+  // plus WRITE_ALLOW and 112 cycles a burst, then the excess allowance once a full share.
+  always_comb begin
+    mac_source = acc_q;
+    mac_addend = '0;
+    mac_factor = '0;
+    mac_coeff  = '0;
+    unique case (step_q)
+      STEP_GRAM: begin
+        mac_factor = FACTOR_W'(desc_q.m);
+        if (desc_q.m >= 8'(GRAM_LANES)) begin
+          mac_addend = CYCLE_W'(entry.gram_high_base);
+          mac_coeff  = COEFF_W'(entry.gram_high_slope);
+        end else begin
+          mac_addend = CYCLE_W'(entry.gram_low_base);
+          mac_coeff  = COEFF_W'(entry.gram_low_slope);
+        end
+      end
+      STEP_HH:   mac_addend = CYCLE_W'(entry.hh);
+      STEP_DC: begin
+        mac_addend = CYCLE_W'(entry.dc_base);
+        mac_factor = FACTOR_W'(desc_q.iters);
+        mac_coeff  = COEFF_W'(entry.dc_slope);
+      end
+      STEP_BACK: begin
+        mac_addend = CYCLE_W'(entry.back_base);
+        mac_factor = FACTOR_W'(desc_q.t);
+        mac_coeff  = COEFF_W'(entry.back_slope);
+      end
+      STEP_UB: begin
+        mac_addend = CYCLE_W'(entry.ub_base);
+        mac_factor = FACTOR_W'(quads);
+        mac_coeff  = COEFF_W'(ub_weight);
+      end
+      STEP_PREFETCH: begin
+        mac_source = sched_q.stage1_start;
+        mac_addend = -CYCLE_W'(prefetch_allow_q);
+      end
+      STEP_LEAD: mac_addend = -CYCLE_W'(LEAD_MARGIN);
+      STEP_GRAM_DRAIN: begin
+        mac_source = sched_q.stage2_start;
+        mac_addend = CYCLE_W'(write_allow_q);
+        mac_factor = FACTOR_W'(gram_bursts_q);
+        mac_coeff  = COEFF_W'(DRAIN_PER_BURST);
+      end
+      STEP_GRAM_SHARE: begin
+        mac_factor = FACTOR_W'(gram_rounds_q);
+        mac_coeff  = write_excess;
+      end
+      STEP_SV_DRAIN: begin
+        mac_source = sched_q.stage5_start;
+        mac_addend = CYCLE_W'(write_allow_q);
+        mac_factor = FACTOR_W'(sv_bursts_q);
+        mac_coeff  = COEFF_W'(DRAIN_PER_BURST);
+      end
+      STEP_SV_SHARE: begin
+        mac_factor = FACTOR_W'(sv_rounds_q);
+        mac_coeff  = write_excess;
+      end
+      STEP_U_DRAIN: begin
+        mac_source = sched_q.stage5_finish;
+        mac_addend = CYCLE_W'(write_allow_q);
+        mac_factor = FACTOR_W'(u_bursts_q);
+        mac_coeff  = COEFF_W'(DRAIN_PER_BURST);
+      end
+      STEP_U_SHARE: begin
+        mac_factor = FACTOR_W'(u_rounds_q);
+        mac_coeff  = write_excess;
+      end
+      default:   ;
+    endcase
   end
 
-  // Absolute cycles
+  // Multiply-accumulate
+  assign mac_product = PRODUCT_W'(mac_factor) * PRODUCT_W'(mac_coeff);
+  assign mac_result  = mac_source + mac_addend + CYCLE_W'(mac_product);
+
+  // Schedule, one time a step
   always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
-      logic [ CYCLE_W-1:0] r;
-      logic [OFFSET_W-1:0] gram_off;
-      logic [OFFSET_W-1:0] sv_off;
-      logic [OFFSET_W-1:0] u_off;
-      r = off_s4.release_time;
-      gram_off = off_s4.off2 + off_s4.drain_gram + off_s4.extra_gram;
-      sv_off = off_s4.off5 + off_s4.drain_sv + off_s4.extra_sv;
-      u_off = off_s4.off_finish + off_s4.drain_u + off_s4.extra_u;
-      sched_s5.stage1_start <= r;
-      sched_s5.stage2_start <= r + CYCLE_W'(off_s4.off2);
-      sched_s5.stage3_start <= r + CYCLE_W'(off_s4.off3);
-      sched_s5.stage4_start <= r + CYCLE_W'(off_s4.off4);
-      sched_s5.stage5_start <= r + CYCLE_W'(off_s4.off5);
-      sched_s5.stage5_finish <= r + CYCLE_W'(off_s4.off_finish);
-      sched_s5.gram_end <= r + CYCLE_W'(gram_off);
-      sched_s5.sv_end <= r + CYCLE_W'(sv_off);
-      sched_s5.u_end <= r + CYCLE_W'(u_off);
-      sched_s5.lead_limit <= r - CYCLE_W'(off_s4.prefetch_allow) - CYCLE_W'(LEAD_MARGIN);
-      sched_s5.prefetch_limit <= r - CYCLE_W'(off_s4.prefetch_allow);
-      sched_s5.granules <= off_s4.granules;
-      sched_s5.want_gram <= off_s4.want_gram;
-      sched_s5.want_sv <= off_s4.want_sv;
-      sched_s5.want_u <= off_s4.want_u;
+    if (admit_calc_valid) begin
+      acc_q <= admit_calc_release;
+      sched_q.stage1_start <= admit_calc_release;
+    end else if (step_q != STEP_IDLE) begin
+      acc_q <= mac_result;
     end
+
+    unique case (step_q)
+      STEP_GRAM: begin
+        sched_q.stage2_start <= mac_result;
+        sched_q.granules <= 3'((desc_q.m + 8'(GRANULE_ROWS - 1)) >> $clog2(GRANULE_ROWS));
+        sched_q.want_gram <= desc_q.out_mask[OUT_GRAM];
+        sched_q.want_sv <= desc_q.out_mask[OUT_SIGMA] || desc_q.out_mask[OUT_V];
+        sched_q.want_u <= desc_q.out_mask[OUT_U];
+      end
+      STEP_HH: sched_q.stage3_start <= mac_result;
+      STEP_DC: sched_q.stage4_start <= mac_result;
+      STEP_BACK: sched_q.stage5_start <= mac_result;
+      STEP_UB: sched_q.stage5_finish <= mac_result;
+      STEP_PREFETCH: sched_q.prefetch_limit <= mac_result;
+      STEP_LEAD: sched_q.lead_limit <= mac_result;
+      STEP_GRAM_DRAIN, STEP_GRAM_SHARE: sched_q.gram_end <= mac_result;
+      STEP_SV_DRAIN, STEP_SV_SHARE: sched_q.sv_end <= mac_result;
+      STEP_U_DRAIN, STEP_U_SHARE: sched_q.u_end <= mac_result;
+      default: ;
+    endcase
   end
 
-  assign calc_admit_valid = valid_q[STAGES-1];
-  assign calc_admit_sched = sched_s5;
+  assign calc_admit_valid = done_q;
+  assign calc_admit_sched = sched_q;
 
 endmodule
