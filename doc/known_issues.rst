@@ -142,10 +142,18 @@ Formal proofs
 * Every job retires is proven as safety only (the job keeps its slot
   until its record is sent, and the record is sent once), not as
   progress.
-* Three proofs are bounded: ``admit sched`` at depth 10 (the first
-  admission only, not a second), ``admit admit`` at depth 20 (a second
-  admission, not a third) and ``fetch bmc`` at depth 16 (not a descriptor
-  waiting for a returned job slot). Each proof covers one unit under
+* Three proofs are bounded: ``admit sched`` at depth 19 (the first
+  admission only, not a second), ``admit admit`` at depth 37 (a second
+  admission, not a third, and the decision time of a candidate compared
+  with at most one higher-priority head, where the specification gives it
+  for up to three) and ``fetch bmc`` at depth 16 (not a descriptor waiting
+  for a returned job slot). The decision time with two and three compared
+  heads is checked by the msv_cmd unit test ``decision time`` only.
+* The schedule calculator's constant table per K is proven against the
+  latency functions at K_MAX 4 (``calc steps``) and compared for every job
+  shape of the default build by the msv_cmd unit test. On the K_MAX 8 and
+  16 builds it is checked only for the jobs that the top-level tests run,
+  by the calculator's bound checker. Each proof covers one unit under
   assumptions, and the chain from fetch through admission to the job
   table is argued in the verification plan, not proven.
 

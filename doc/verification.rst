@@ -562,12 +562,18 @@ because its guard is never true.
        release, once per job and only for a job in the table, and the start
        stamp of every job that ran equals its release
      - unbounded, 4-induction
+   * - ``calc steps``
+     - From every state of the calculator and for every M, K, T and iters
+       of the build, each latency step adds exactly its schedule-table
+       latency to the schedule
+     - unbounded, one cycle from any state
    * - ``calc sched``
-     - For every M, K, T and iters of the build, the schedule leaves the
-       calculator five cycles after its descriptor with stage 1 at the
-       release and every further stage and the stage 5 finish one
-       schedule-table latency after the previous one
-     - unbounded, 8-induction
+     - The schedule leaves the calculator exactly 14 cycles after its
+       request, one request at a time, with stage 1 at the release, every
+       further stage and the stage 5 finish one schedule-table latency
+       after the previous one, and the prefetch and lead limits at
+       PREFETCH_ALLOW and PREFETCH_ALLOW + 32 cycles before the release
+     - unbounded, 8-induction, with ``calc steps`` assumed
    * - ``gram latency``
      - With the datapath out of the cone of the assertion, msv_gram hands
        its job on exactly ``lat_gram(M, K)`` cycles after its start, never
@@ -582,14 +588,17 @@ because its guard is never true.
    * - ``admit admit``
      - Only a head that is there is taken, an admitted job has its
        parameters in range, no stage or D&C engine is given a job before
-       the previous one there has finished, and the release lies at least
-       PREFETCH_ALLOW + 32 cycles after the cycle of the candidate's check
-     - bounded, depth 20
+       the previous one there has finished, the release lies at least
+       PREFETCH_ALLOW + 32 cycles after the cycle of the candidate's check,
+       the calculator gets one request at a time, and a computed candidate
+       is decided in the cycle that the specification gives for the higher
+       heads it was compared with
+     - bounded, depth 37
    * - ``admit sched``
      - The admitted schedule starts stage 1 at the release on the internal
-       counter and every further stage one table latency after the
-       previous one
-     - bounded, depth 10
+       counter and every further stage one table latency of the admitted
+       descriptor after the previous one
+     - bounded, depth 19, with ``calc steps`` assumed
 
 Queue order and no loss or duplication
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,14 +637,21 @@ A job's finish stamp is the timebase in the cycle msv_ubuild reports it
 done, and its start stamp equals its release (``jobs release``). The
 finish therefore equals the release plus the table latency when every
 stage hands on exactly at its table latency and the next stage starts in
-that cycle. The schedule calculator proof shows that the admitted schedule
-has exactly these spacings, for every M, K, T and iters of the build. We
-check each register stage of the calculator against the harness, so the
-induction is local to one stage. The table latencies are computed in the
-harness from the calculator's own descriptor register, which is asserted
-equal to the harness copy of the descriptor. Two copies of the latency
-multipliers on two registers cost the solver minutes a cycle, while the
-same cells on one register merge.
+that cycle. The schedule calculator proofs show that the admitted schedule
+has exactly these spacings, for every M, K, T and iters of the build, in
+two parts. ``calc steps`` starts from an unconstrained state, without
+reset, and shows in one cycle that whatever the calculator's step, the
+amount its multiply-accumulate adds in a latency step equals that step's
+table latency of the descriptor in its register. This is where the
+constant table per K is matched against the latency functions, and it
+takes seconds. ``calc sched`` assumes that result and proves the rest from
+reset by induction: the step follows the age of the request, the
+descriptor register equals the harness copy, and every time written so far
+equals the one before it plus the latency kept in a harness register in
+the cycle of its step. A first version compared the times with latencies
+computed again in later cycles, which made the solver match the table
+against the latency functions in every cycle, and its induction step was
+still open after five minutes.
 
 Of the stage sequencers, only msv_gram is proven (``gram latency``). Its
 harness counts the cycles from the start pulse and asserts that the
@@ -653,21 +669,24 @@ records return their slots. Seven descriptors are fewer than the eight
 job slots, so the depth does not reach a descriptor that waits for a slot
 to be returned.
 
-``admit admit`` runs to depth 20. The first job is admitted in cycle 9
-(selection, five calculator stages, the check of higher heads, commit) and
-the second in cycle 18 at the earliest, as the cover task finds, so the
-reservations of a second admission are checked against those of the first
-one. A third admission is not reached.
+``admit admit`` runs to depth 37. The first job is admitted in cycle 18
+(selection, 14 cycles of the calculator, the check of higher heads,
+commit) and the second in cycle 36 at the earliest, as the cover task
+finds, so the reservations of a second admission are checked against
+those of the first one. A third admission is not reached. The decision
+time is checked for every decision within the depth, which reaches a
+candidate with one compared higher-priority head (decided 31 cycles after
+the start of its schedule) but not one with two or three.
 
-``admit sched`` runs to depth 10 and checks only an admission in cycle 9,
+``admit sched`` runs to depth 19 and checks only an admission in cycle 18,
 the earliest one, whose candidate was selected at once and had no higher
-head to check. Its latency assertion compares two copies of the latency
-multipliers, which took 89 s to depth 10 in the run below and grows
-steeply with each further cycle, so the task cannot reach a second
-admission (cycle 18) within the time of CI. The latency part of it is covered without a bound
-by ``calc sched``, which leaves only the conversion of the release to the
-internal counter and the wiring from the calculator to the decision
-bounded.
+head to check. It takes the table latencies from the calculator's
+descriptor register in the cycle of each step and assumes ``calc steps``,
+so it checks the conversion of the release to the internal counter, that
+the latencies belong to the admitted descriptor and the wiring from the
+calculator to the decision. The latency part is covered without a bound by
+the two calculator tasks. With the latency functions compared directly,
+as before, the task did not pass its admission cycle within four minutes.
 
 Reductions
 ~~~~~~~~~~
@@ -701,7 +720,7 @@ What is not proven
   simulation by the stage checkers and by msv_cmd_chk.
 * That the hand-off bank a stage writes is free when it starts has no
   formal proof of its own. It follows from the reservations that
-  ``admit admit`` checks to depth 20 and from the exact stage latencies.
+  ``admit admit`` checks to depth 37 and from the exact stage latencies.
 * "Every admitted job retires" is proven as a safety property only: the
   job stays in its slot until its record is sent and the record is sent
   once. That the record is eventually sent needs fairness of the write
@@ -710,7 +729,7 @@ What is not proven
 Results
 ~~~~~~~
 
-``make formal`` runs the thirteen tasks three at a time (``FORMAL_JOBS``
+``make formal`` runs the fourteen tasks three at a time (``FORMAL_JOBS``
 sets another number) and gives each one 300 s, except ``gram latency``,
 which gets 540 s because it took between 239 and 326 s in four runs
 (``FORMAL_TIMEOUT`` sets one limit for all). A
@@ -718,9 +737,14 @@ time-out, an error, an undecided induction or any status other than PASS
 fails the task, and the runner stops the solvers of a task that times out.
 It prints the kind, engine, status and time of every task and a closing
 count, and ``make cmd-formal`` runs the tasks of ``formal/cmd`` alone. With
-``FORMAL_TIMEOUT=20`` five of the eleven tasks of ``make cmd-formal``
-report TIMEOUT and the target fails. The run below was made on the shared
+``FORMAL_TIMEOUT=20`` five of the then eleven tasks of ``make cmd-formal``
+reported TIMEOUT and the target failed. The run below was made on the shared
 machine at a load of 3 to 10 on eight cores and took 326 s of wall clock.
+The rows of the admission and calculator tasks are from ``make
+cmd-formal`` with ``FORMAL_JOBS=2`` on commit 61e85b1, which passed its 12
+tasks in 558 s of wall clock at a load of about 25. The unchanged jobs
+order proof took 118 s in that run against 32 s below, so those times are
+about three times what a lighter load gives.
 
 .. list-table::
    :header-rows: 1
@@ -741,15 +765,15 @@ machine at a load of 3 to 10 on eight cores and took 326 s of wall clock.
      - PASS
      - 41 s
    * - ``admit sched``
-     - bounded, depth 10
-     - ``abc bmc3 -c``
+     - bounded, depth 19
+     - ``smtbmc yices``
      - PASS
-     - 89 s
+     - 74 s
    * - ``admit admit``
-     - bounded, depth 20
+     - bounded, depth 37
      - ``abc bmc3``
      - PASS
-     - 52 s
+     - 267 s
    * - ``jobs order``
      - unbounded, k = 4
      - ``smtbmc yices``
@@ -769,22 +793,27 @@ machine at a load of 3 to 10 on eight cores and took 326 s of wall clock.
      - unbounded, k = 8
      - ``smtbmc yices``
      - PASS
-     - 76 s
-   * - ``admit cover``
-     - cover, depth 20
+     - 164 s
+   * - ``calc steps``
+     - unbounded, one cycle from any state
      - ``smtbmc yices``
      - PASS
-     - 20 s
+     - 2 s
+   * - ``admit cover``
+     - cover, depth 37
+     - ``smtbmc yices``
+     - PASS
+     - 139 s
    * - ``jobs cover``
      - cover, depth 12
      - ``smtbmc yices``
      - PASS
      - 18 s
    * - ``calc cover``
-     - cover, depth 8
+     - cover, depth 24
      - ``smtbmc yices``
      - PASS
-     - 2 s
+     - 12 s
    * - ``fetch cover``
      - cover, depth 12
      - ``smtbmc yices``
@@ -797,20 +826,22 @@ machine at a load of 3 to 10 on eight cores and took 326 s of wall clock.
      - 2 s
 
 The cover tasks reach a rejected admission in cycle 3, the first admitted
-job in cycle 9 and the second in cycle 18. In the jobs harness stage 1 starts in cycle 5, B's
+job in cycle 18 and the second in cycle 36. In the jobs harness stage 1 starts in cycle 5, B's
 record leaves after A's in cycle 6, a record of a job that ran and a
 record with DEADLINE_MISS leave in cycle 8, and a ninth decision goes into
 a reused slot in cycle 10. The
-calculator gives a schedule for M = 8 and K = 4, and schedules in two
-consecutive cycles. msv_gram hands on a job of M = 8 and K = 4 in cycle 28
+calculator gives a schedule for M = 8 and K = 4 in cycle 15, and answers a
+request that follows a flushed one in cycle 17. msv_gram hands on a job of M = 8 and K = 4 in cycle 28
 and takes a new job in the cycle it hands on another. The cover tasks do
 not reach a record sent from a reused slot, which needs about 30 cycles,
 but the induction proofs hold in every reachable state, reused slots
 included.
 
 We checked that the new proofs can fail, on faults in a scratch copy of
-the RTL that is not kept. With a stage 5 start one cycle late for T = 3 in
-msv_cmd_calc, ``calc sched`` failed in its base case at step 4. With the
+the RTL that is not kept. With the D&C slope of the table entry for K = 3
+raised by one in msv_cmd_calc, ``calc steps`` failed in its one cycle, and
+with one cycle added to the release that msv_cmd_admit hands to the
+calculator, ``admit sched`` failed at step 18. With the
 retire pointer skipping a slot after the sixth decision in msv_cmd_jobs,
 ``jobs order`` ended undecided, because its 4-cycle base case cannot reach
 a sixth decision and the queue shape invariant failed in the induction
@@ -841,9 +872,12 @@ every simulation.
        miss counter steps exactly when a flagged record ends.
    * - ``rtl/ctrl/msv_cmd_calc_chk.sv``
      - msv_cmd_calc
-     - A schedule leaves exactly five cycles after its descriptor unless
-       flushed, with stage 1 at the release and every further stage and
-       the finish one table latency after the previous one.
+     - A schedule leaves exactly 14 cycles after its request unless
+       flushed, and no request comes while a schedule is being computed.
+       Stage 1 starts at the release, every further stage and the finish
+       one table latency after the previous one, and the prefetch and lead
+       limits lie PREFETCH_ALLOW and PREFETCH_ALLOW + 32 cycles before the
+       release.
    * - ``rtl/chan/msv_gram_latency_chk.sv``
      - msv_gram
      - The hand-off comes exactly ``lat_gram`` cycles after the start,
@@ -891,8 +925,9 @@ assertion could report.
 None of those faults is kept in the tree. The fault and the msv_cmd unit
 test in which the assertion fired are listed below. The assertions
 ``a_live``, ``a_record_end`` and ``a_record_stable`` of
-msv_cmd_order_chk and both assertions of msv_gram_latency_chk have not
-been made to fire in simulation.
+msv_cmd_order_chk, ``a_one_request`` and ``a_limits`` of msv_cmd_calc_chk
+and both assertions of msv_gram_latency_chk have not been made to fire in
+simulation.
 
 .. list-table::
    :header-rows: 1
@@ -942,8 +977,10 @@ been made to fire in simulation.
      - a LATE_INPUT record counted as a deadline miss (``msv_cmd_jobs``)
      - ``input errors``
    * - Schedule against the table (``a_schedule``)
-     - stage 5 start one cycle late for T = 3 (``msv_cmd_calc``)
-     - ``calc sweep``, and ``split GRAM bank -1`` in msv_cmd
+     - the U builder's columns per pass of the table entry for K = 9 set to
+       four (``msv_cmd_calc``)
+     - a sweep of every M, K and T of the default build through
+       msv_cmd_calc alone, not kept in the tree
    * - A record sent once (``a_record_once``)
      - a record request taken with its tag ending in binary 11 sent again
        (``msv_cmd_jobs``)
@@ -1434,7 +1471,11 @@ git: the runner takes the file as it was in the commit that last wrote the
 row, checks that the recorded line held the text there, and carries the
 line through the differences to the current file. Without that history it
 takes the occurrence nearest the recorded line, and a tie goes to the later
-one. A row whose text is gone from the file fails as ``line gone``.
+one. A row whose text is gone from the file fails as ``line gone``, and
+only such a row or one that does not build leaves the table. M10, which
+planted the drain bound of the Gram bank in the five-stage schedule
+calculator, left it when the calculator was rebuilt around one
+multiply-accumulate and that line was gone.
 ``run_mutants.py --where`` prints the line each row would plant and runs
 nothing.
 
