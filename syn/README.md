@@ -240,7 +240,7 @@ the speed ABC script, the rest with the area script.
 | msv_dcsec_lane (32 per engine) | 25,457 | 2,663 | 0 | 1431.2 | 12.6 | 1934.7 | 22.1 | 2144960 |
 | msv_dcvec_lane (32 per engine) | 87,842 | 8,913 | 3 | 1575.2 | 30.6 | 2013.7 | 20.7 | 2144960 |
 | msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 | 2144960 |
-| msv_cmd | 143,149 | 18,581 | 0 | 637.5 | 12.6 | 1627.8 | 22.1 | 32db3d6 |
+| msv_cmd | 129,888 | 16,984 | 0 | 975.1 | 12.6 | 1724.1 | 22.1 | 61e85b1 |
 | msv_dma | 64,915 | 9,146 | 0 | 1251.9 | 28.5 | 2004.6 | 27.7 | 2144960 |
 | msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | 2144960 |
 | msv_hh_store | 81,978 | 19,977 | 128 | 1973.8 | -20.0 | 2321.3 | -20.0 | 2144960 |
@@ -271,12 +271,57 @@ merge lane grew by 7,200 cells and 630 µm² with the pair select tree
 msv_back_sort is listed on its own because its network has two comparator
 stages per register and was the suspected critical path of msv_back. It
 meets 3 ns with 1,559 ps to spare at the slow corner, so the network keeps
-its register placement and `lat_back` is unchanged. The worst path of
-msv_cmd runs through the schedule calculator, which evaluates the five
-latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`), also
-at commit 32db3d6, where the drain bound adds the allowance above 448 once
-per share of five bursts. It has 17,372 cells fewer than at commit afa5bc1
-(160,521), which was not looked into.
+its register placement and `lat_back` is unchanged. msv_cmd had 143,149
+cells and 18,581 µm² at commit 32db3d6, with 637.5 ps of slow-corner slack
+on its worst path through the schedule calculator, which evaluated the five
+latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`). That
+was 17,372 cells fewer than at commit afa5bc1 (160,521), which was not
+looked into. At commit 61e85b1 the calculator takes 14 cycles a head over a
+constant table per K (section msv_cmd by sub-block), and the worst path of
+msv_cmd is the timebase passed through to the register block
+(`timebase[33]` to `cmd_regs_stat[34]`), a path between two ports that the
+300 ps budgets on both ends dominate.
+
+### msv_cmd by sub-block
+
+The figures per sub-block come from the same run with the hierarchy kept,
+`make synth UNIT=msv_cmd SYN_STAGE=synth ABC_AREA=1 SYN_HIER=1`, whose
+statistics list each sub-block's own cells and area
+(`build/syn/default/msv_cmd/reports/asap7/msv_cmd/base/synth_stat.txt`).
+Nothing is optimized across the sub-block boundaries in such a run, so its
+total lies above the flattened figure of the table above. msv_cmd_admit and msv_cmd_jobs are given without the sub-block they
+contain (msv_cmd_calc and msv_cmd_exports). Before is commit b183a18, whose
+msv_cmd RTL is that of 32db3d6. After is the RTL of commit 61e85b1, where
+the schedule calculator takes 14 cycles a head over a constant table per K
+and one multiply-accumulate. The hierarchical after run was made on that
+RTL before one constant function of the calculator was reformatted, which
+changes no table value. Area in µm². Flattened, msv_cmd went from 143,149 cells and
+18,581 µm² (commit 32db3d6, table above) to 129,888 cells and 16,984 µm²
+(commit 61e85b1, `make synth UNIT=msv_cmd SYN_STAGE=synth ABC_AREA=1`),
+1,597 µm² or 8.6 % less.
+
+| Sub-block | Cells before | Area before | Cells after | Area after |
+|---|---|---|---|---|
+| msv_cmd, own logic | 521 | 69 | 521 | 69 |
+| msv_cmd_time | 5,144 | 627 | 5,144 | 627 |
+| msv_cmd_fetch | 24,025 | 3,075 | 24,065 | 3,071 |
+| msv_cmd_admit, without msv_cmd_calc | 42,147 | 4,908 | 42,147 | 4,908 |
+| msv_cmd_calc | 28,077 | 3,353 | 11,603 | 1,436 |
+| msv_cmd_jobs, without msv_cmd_exports | 43,329 | 6,579 | 43,753 | 6,609 |
+| msv_cmd_exports | 23,059 | 2,698 | 23,272 | 2,732 |
+| msv_cmd, whole | 166,302 | 21,308 | 150,505 | 19,452 |
+
+The job table (msv_cmd_jobs) is the largest sub-block, at 31 % of the area
+before, followed by admission at 23 % and the calculator at 16 %. Of the
+calculator's 3,353 µm², 780 were its 2,139 flops, 710 of them the schedule
+it hands to admission and the rest the descriptor fields and 40-bit
+offsets of its first four register stages. The rebuilt calculator keeps
+1,011 flops (369 µm²), the same 710 of the schedule among them.
+msv_cmd_fetch, msv_cmd_jobs and msv_cmd_exports did not change between the
+two commits and moved by up to 1.3 % between the runs. The worst path of the hierarchical run moved from
+the latency functions (`u_calc/desc_s1` to `lat_s2`, 627.5 ps at the slow
+corner) to the burst count of the U export (`u_calc/u_split_q` to
+`u_rounds_q`, 1,077.2 ps).
 
 ### Units with kept blocks (older commits)
 
