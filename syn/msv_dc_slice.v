@@ -34,7 +34,7 @@ module msv_dc_slice (
     output [  31:0] vec_q_rd,
     output [  31:0] vec_pole,
     output [  31:0] vec_weight_z,
-    output          vec_live,
+    output [   7:0] vec_live,
     output          vec_dead,
     output [  31:0] vec_rho
 );

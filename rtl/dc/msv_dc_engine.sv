@@ -32,18 +32,18 @@ module msv_dc_engine
   msv_job_t                    job_q;
   logic          [NDEFL_W-1:0] ndefl_q;
 
-  msv_fp32_t                   pole          [K_MAX];
-  msv_fp32_t                   weight_z      [K_MAX];
-  logic                        live          [K_MAX];
-  msv_fp32_t                   rho           [K_MAX];
-  msv_fp32_t                   root_tau      [K_MAX];
-  msv_fp32_t                   root_org      [K_MAX];
+  msv_fp32_t                   pole          [      K_MAX];
+  msv_fp32_t                   weight_z      [      K_MAX];
+  logic                        live          [LIVE_GROUPS] [K_MAX];
+  msv_fp32_t                   rho           [      K_MAX];
+  msv_fp32_t                   root_tau      [      K_MAX];
+  msv_fp32_t                   root_org      [      K_MAX];
   logic          [    K_W-1:0] defl_count;
 
-  dc_sec_req_t                 sec_req       [K_MAX];
-  dc_sec_res_t                 sec_res       [K_MAX];
-  dc_vec_req_t                 vec_req       [K_MAX];
-  dc_vec_res_t                 vec_res       [K_MAX];
+  dc_sec_req_t                 sec_req       [      K_MAX];
+  dc_sec_res_t                 sec_res       [      K_MAX];
+  dc_vec_req_t                 vec_req       [      K_MAX];
+  dc_vec_res_t                 vec_res       [      K_MAX];
 
   logic                        out_wr_valid;
   logic                        out_wr_lambda;

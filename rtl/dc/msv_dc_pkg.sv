@@ -6,6 +6,10 @@ package msv_dc_pkg;
   localparam int unsigned STEP_W = 12;
   localparam int unsigned POS_W = KIDX_W;
 
+  // Copies of each merge lane's live flag, one per group of engine lanes
+  localparam int unsigned LIVE_GROUP_LANES = 4;
+  localparam int unsigned LIVE_GROUPS = (K_MAX + LIVE_GROUP_LANES - 1) / LIVE_GROUP_LANES;
+
   // Engine phases, in job order
   typedef enum logic [3:0] {
     PH_IDLE,

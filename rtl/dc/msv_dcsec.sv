@@ -12,16 +12,16 @@ module msv_dcsec
 (
     input  logic        clk,
     input  logic        rst_n,
-    output dc_sec_req_t ops_req [K_MAX],
-    input  dc_sec_res_t ops_res [K_MAX],
+    output dc_sec_req_t ops_req [      K_MAX],
+    input  dc_sec_res_t ops_res [      K_MAX],
     input  dc_ctrl_t    ctrl,
     input  dc_ahead_t   ahead,
-    input  msv_fp32_t   pole    [K_MAX],
-    input  msv_fp32_t   weight_z[K_MAX],
-    input  logic        live    [K_MAX],
-    input  msv_fp32_t   rho     [K_MAX],
-    output msv_fp32_t   root_tau[K_MAX],
-    output msv_fp32_t   root_org[K_MAX]
+    input  msv_fp32_t   pole    [      K_MAX],
+    input  msv_fp32_t   weight_z[      K_MAX],
+    input  logic        live    [LIVE_GROUPS][K_MAX],
+    input  msv_fp32_t   rho     [      K_MAX],
+    output msv_fp32_t   root_tau[      K_MAX],
+    output msv_fp32_t   root_org[      K_MAX]
 );
 
   msv_fp32_t weight[K_MAX];
@@ -37,7 +37,7 @@ module msv_dcsec
         .ahead      (ahead),
         .pole       (pole),
         .weight_z   (weight_z),
-        .live       (live),
+        .live       (live[index/LIVE_GROUP_LANES]),
         .rho        (rho),
         .weight     (weight),
         .lane_weight(weight[index]),

@@ -12,19 +12,19 @@ module msv_dcvec
 (
     input  logic                       clk,
     input  logic                       rst_n,
-    output dc_vec_req_t                ops_req      [K_MAX],
-    input  dc_vec_res_t                ops_res      [K_MAX],
+    output dc_vec_req_t                ops_req      [      K_MAX],
+    input  dc_vec_res_t                ops_res      [      K_MAX],
     input  dc_ctrl_t                   ctrl,
     input  dc_ahead_t                  ahead,
     input  logic                       start,
     input  msv_fp32_t                  t_diag,
     input  msv_fp32_t                  t_offdiag,
-    input  msv_fp32_t                  root_tau     [K_MAX],
-    input  msv_fp32_t                  root_org     [K_MAX],
-    output msv_fp32_t                  pole         [K_MAX],
-    output msv_fp32_t                  weight_z     [K_MAX],
-    output logic                       live         [K_MAX],
-    output msv_fp32_t                  rho          [K_MAX],
+    input  msv_fp32_t                  root_tau     [      K_MAX],
+    input  msv_fp32_t                  root_org     [      K_MAX],
+    output msv_fp32_t                  pole         [      K_MAX],
+    output msv_fp32_t                  weight_z     [      K_MAX],
+    output logic                       live         [LIVE_GROUPS][K_MAX],
+    output msv_fp32_t                  rho          [      K_MAX],
     output logic                       t_rd_valid,
     output logic          [KIDX_W-1:0] t_rd_index,
     output logic          [   K_W-1:0] defl_count,
@@ -35,16 +35,17 @@ module msv_dcvec
 );
 
   // Cross-lane views
-  msv_fp32_t              lam        [K_MAX];
-  msv_fp32_t              offdiag    [K_MAX];
-  msv_fp32_t              z_source   [K_MAX];
-  logic      [ POS_W-1:0] rank       [K_MAX];
-  dc_rot_t                rotation   [K_MAX];
-  msv_fp32_t              zh         [K_MAX];
-  msv_fp32_t              q_rd_data  [K_MAX];
-  logic                   lane_dead  [K_MAX];
+  msv_fp32_t                   lam        [K_MAX];
+  msv_fp32_t                   offdiag    [K_MAX];
+  msv_fp32_t                   z_source   [K_MAX];
+  logic      [      POS_W-1:0] rank       [K_MAX];
+  dc_rot_t                     rotation   [K_MAX];
+  msv_fp32_t                   zh         [K_MAX];
+  msv_fp32_t                   q_rd_data  [K_MAX];
+  logic                        lane_dead  [K_MAX];
+  logic      [LIVE_GROUPS-1:0] lane_live  [K_MAX];
 
-  logic      [KIDX_W-1:0] load_index;
+  logic      [     KIDX_W-1:0] load_index;
 
   // T copy, index 0 in the start cycle
   assign load_index = start ? '0 : KIDX_W'(ctrl.step + STEP_W'(1));
@@ -75,7 +76,7 @@ module msv_dcvec
         .q_rd_data    (q_rd_data),
         .pole         (pole),
         .weight_z     (weight_z),
-        .live         (live),
+        .live         (live[index/LIVE_GROUP_LANES]),
         .lane_lam     (lam[index]),
         .lane_offdiag (offdiag[index]),
         .lane_z_source(z_source[index]),
@@ -85,10 +86,17 @@ module msv_dcvec
         .lane_q_rd    (q_rd_data[index]),
         .lane_pole    (pole[index]),
         .lane_weight_z(weight_z[index]),
-        .lane_live    (live[index]),
+        .lane_live    (lane_live[index]),
         .lane_dead    (lane_dead[index]),
         .lane_rho     (rho[index])
     );
+  end
+
+  // Live flags of each lane group, from that group's copy in every lane
+  always_comb begin
+    for (int group = 0; group < LIVE_GROUPS; group++) begin
+      for (int lane = 0; lane < K_MAX; lane++) live[group][lane] = lane_live[lane][group];
+    end
   end
 
   // Deflations of this level

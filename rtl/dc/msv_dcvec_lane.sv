@@ -8,40 +8,40 @@ module msv_dcvec_lane
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    output dc_vec_req_t              ops_req,
-    input  dc_vec_res_t              ops_res,
-    input  logic        [KIDX_W-1:0] lane,
-    input  dc_ctrl_t                 ctrl,
-    input  dc_ahead_t                ahead,
-    input  logic                     start,
-    input  msv_fp32_t                t_diag,
-    input  msv_fp32_t                t_offdiag,
-    input  msv_fp32_t                root_tau     [K_MAX],
-    input  msv_fp32_t                root_org     [K_MAX],
-    input  msv_fp32_t                lam          [K_MAX],
-    input  msv_fp32_t                offdiag      [K_MAX],
-    input  msv_fp32_t                z_source     [K_MAX],
-    input  logic        [ POS_W-1:0] rank         [K_MAX],
-    input  dc_rot_t                  rotation     [K_MAX],
-    input  msv_fp32_t                zh           [K_MAX],
-    input  msv_fp32_t                q_rd_data    [K_MAX],
-    input  msv_fp32_t                pole         [K_MAX],
-    input  msv_fp32_t                weight_z     [K_MAX],
-    input  logic                     live         [K_MAX],
-    output msv_fp32_t                lane_lam,
-    output msv_fp32_t                lane_offdiag,
-    output msv_fp32_t                lane_z_source,
-    output logic        [ POS_W-1:0] lane_rank,
-    output dc_rot_t                  lane_rotation,
-    output msv_fp32_t                lane_zh,
-    output msv_fp32_t                lane_q_rd,
-    output msv_fp32_t                lane_pole,
-    output msv_fp32_t                lane_weight_z,
-    output logic                     lane_live,
-    output logic                     lane_dead,
-    output msv_fp32_t                lane_rho
+    input  logic                          clk,
+    input  logic                          rst_n,
+    output dc_vec_req_t                   ops_req,
+    input  dc_vec_res_t                   ops_res,
+    input  logic        [     KIDX_W-1:0] lane,
+    input  dc_ctrl_t                      ctrl,
+    input  dc_ahead_t                     ahead,
+    input  logic                          start,
+    input  msv_fp32_t                     t_diag,
+    input  msv_fp32_t                     t_offdiag,
+    input  msv_fp32_t                     root_tau     [K_MAX],
+    input  msv_fp32_t                     root_org     [K_MAX],
+    input  msv_fp32_t                     lam          [K_MAX],
+    input  msv_fp32_t                     offdiag      [K_MAX],
+    input  msv_fp32_t                     z_source     [K_MAX],
+    input  logic        [      POS_W-1:0] rank         [K_MAX],
+    input  dc_rot_t                       rotation     [K_MAX],
+    input  msv_fp32_t                     zh           [K_MAX],
+    input  msv_fp32_t                     q_rd_data    [K_MAX],
+    input  msv_fp32_t                     pole         [K_MAX],
+    input  msv_fp32_t                     weight_z     [K_MAX],
+    input  logic                          live         [K_MAX],
+    output msv_fp32_t                     lane_lam,
+    output msv_fp32_t                     lane_offdiag,
+    output msv_fp32_t                     lane_z_source,
+    output logic        [      POS_W-1:0] lane_rank,
+    output dc_rot_t                       lane_rotation,
+    output msv_fp32_t                     lane_zh,
+    output msv_fp32_t                     lane_q_rd,
+    output msv_fp32_t                     lane_pole,
+    output msv_fp32_t                     lane_weight_z,
+    output logic        [LIVE_GROUPS-1:0] lane_live,
+    output logic                          lane_dead,
+    output msv_fp32_t                     lane_rho
 );
 
   localparam int unsigned ADDERS = VEC_ADDERS;
@@ -80,6 +80,9 @@ module msv_dcvec_lane
   msv_fp32_t pole_q;
   msv_fp32_t z_q;
   logic live_q;
+  logic live_copy_q[LIVE_GROUPS];
+  logic live_load;
+  logic live_next;
   dc_rot_t rot_q;
   msv_fp32_t dmax_q;
   msv_fp32_t zmax_q;
@@ -187,7 +190,6 @@ module msv_dcvec_lane
   assign lane_q_rd     = q_rd;
   assign lane_pole     = pole_q;
   assign lane_weight_z = z_q;
-  assign lane_live     = live_q;
   assign lane_dead     = active && !live_q;
   assign rho_own       = offdiag[KIDX_W'(base+half-K_W'(1))];
   assign lane_rho      = rho_own;
@@ -433,11 +435,44 @@ module msv_dcvec_lane
   // Close-pole test of the pair
   assign pair_close = !fp32_is_nan(test_q) && fp32_le(fp32_abs(test_q), bound_q);
 
+  // Live flag, cleared by the tolerance test or by a close-pole rotation
+  always_comb begin
+    live_load = 1'b0;
+    live_next = live_q;
+    if ((ctrl.phase == PH_TOL) && (ctrl.step == STEP_W'(4))) begin
+      live_load = 1'b1;
+      live_next = active && fp32_lt(mul_res[0], fp32_abs(rz_q));
+    end
+    if ((ctrl.phase == PH_DEFL) && (ctrl.tree < ctrl.level) && (ctrl.sub == STEP_W'(16)) &&
+        role_left_q && pair_close) begin
+      live_load = 1'b1;
+      live_next = 1'b0;
+    end
+  end
+
+  // The flag goes to the lanes of the engine through one copy per lane group, so that no flop
+  // drives the selects of all 64 lanes in one cycle, which missed 3 ns into lane 0's operator
+  // set. Synthesis merges equal flops, so each copy sits in a process of its own marked keep.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= 1'b0;
+    else if (live_load) live_q <= live_next;
+  end
+
+  for (genvar group = 0; group < LIVE_GROUPS; group++) begin : g_live_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) live_copy_q[group] <= 1'b0;
+      else if (live_load) live_copy_q[group] <= live_next;
+    end
+
+    assign lane_live[group] = live_copy_q[group];
+  end
+
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_bank_q        <= 1'b0;
-      live_q          <= 1'b0;
       rot_q           <= '0;
       undo_valid_q    <= '0;
       role_left_q     <= 1'b0;
@@ -449,10 +484,7 @@ module msv_dcvec_lane
       if (start) q_bank_q <= 1'b0;
       if ((ctrl.phase == PH_MMUL) && ctrl.last && merged) q_bank_q <= !q_bank_q;
 
-      if ((ctrl.phase == PH_TOL) && (ctrl.step == STEP_W'(4))) begin
-        live_q <= active && fp32_lt(mul_res[0], fp32_abs(rz_q));
-        rot_q  <= '0;
-      end
+      if ((ctrl.phase == PH_TOL) && (ctrl.step == STEP_W'(4))) rot_q <= '0;
 
       if ((ctrl.phase == PH_DEFL) && (ctrl.tree < ctrl.level)) begin
         if (ctrl.sub == STEP_W'(0)) begin
@@ -460,8 +492,13 @@ module msv_dcvec_lane
           role_right_q <= role_right;
         end
         if ((ctrl.sub == STEP_W'(16)) && role_left_q && pair_close) begin
-          live_q <= 1'b0;
-          rot_q  <= '{valid: 1'b1, tree: ctrl.tree, partner: pair_j_q, c: FP32_ZERO, s: FP32_ZERO};
+          rot_q <= '{
+              valid: 1'b1,
+              tree: ctrl.tree,
+              partner: pair_j_q,
+              c: FP32_ZERO,
+              s: FP32_ZERO
+          };
         end
       end
 
