@@ -82,7 +82,8 @@ STDCELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_COMB_MODELS = $(sort $(filter-out %_SEQ_RVT_TT_220101.v,$(wildcard $(STDCELL_DIR)/*RVT*.v)))
 GATE_RTL = $(shell grep -l -E '^module $(UNIT)\b' $$(find rtl -name '*.sv'))
 GATE_CHECKERS = $(filter-out $(shell grep -l -E '^bind $(UNIT) ' $(CHECKERS)) \
-                  rtl/dc/msv_dcvec_lane_chk.sv rtl/dc/msv_dc_decode_chk.sv,$(CHECKERS))
+                  rtl/dc/msv_dcvec_lane_chk.sv rtl/dc/msv_dcvec_select_chk.sv \
+                  rtl/dc/msv_dc_decode_chk.sv,$(CHECKERS))
 
 .PHONY: gate gate-unit gate-blocks
 

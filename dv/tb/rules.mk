@@ -9,11 +9,9 @@ BUILD ?= default
 TB_BASE_BUILD := $(patsubst %macro,%,$(BUILD))
 TB_DEFINES := $(if $(filter %macro,$(BUILD)),+define+MSV_RAM_MACROS)
 
-# Every bound checker but msv_dcvec_undo_chk, which binds to the merge lane's own signals, and
-# the lanes are hierarchical blocks here. TB_CHECKERS=none leaves them all out, for comparing
-# simulation speed only.
+# Every bound checker. TB_CHECKERS=none leaves them all out, for comparing simulation speed only.
 TB_CHECKERS ?= all
-TB_CHECKER_FILES := $(if $(filter all,$(TB_CHECKERS)),$(filter-out rtl/dc/msv_dcvec_undo_chk.sv,$(CHECKERS)))
+TB_CHECKER_FILES := $(if $(filter all,$(TB_CHECKERS)),$(CHECKERS))
 
 # COVERAGE=1 builds the design with line coverage and the testbench with its covergroups, in a
 # folder of its own, and every run writes its data to build/coverage/tb/<build>. A list in

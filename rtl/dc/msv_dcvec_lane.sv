@@ -203,6 +203,8 @@ module msv_dcvec_lane
   assign unused_undo = ^{undo_rot.valid, undo_rot.tree};
 
   msv_dcvec_select u_select (
+      .clk         (clk),
+      .rst_n       (rst_n),
       .ctrl        (ctrl),
       .lane        (lane),
       .base        (base),
@@ -389,6 +391,7 @@ module msv_dcvec_lane
 
   msv_dcvec_ram u_ram (
       .clk          (clk),
+      .rst_n        (rst_n),
       .ctrl         (ctrl),
       .lane         (lane),
       .base         (base),

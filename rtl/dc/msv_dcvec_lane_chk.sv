@@ -4,6 +4,7 @@ module msv_dcvec_lane_chk
   import msv_dc_pkg::*;
 (
     input logic                  clk,
+    input logic                  rst_n,
     input dc_ctrl_t              ctrl,
     input logic     [KIDX_W-1:0] lane,
     input logic     [   K_W-1:0] base,
@@ -23,15 +24,15 @@ module msv_dcvec_lane_chk
 
   logic [K_MAX-1:0] rank_match;
   logic mm_takes_own;
-  logic [1:0] edges;
+  logic reset_seen;
   logic unused_fields;
 
   assign unused_fields = ^{ctrl.sub, ctrl.tree, ctrl.last, base, half};
 
-  // The RAM has no reset, so the checks skip the first two clock edges, whose sampled state
-  // comes before the lane's synchronized reset. Every property holds under reset.
-  initial edges = '0;
-  always @(posedge clk) if (edges != 2'd2) edges <= edges + 2'd1;
+  // The lane reset comes from the synchronizer, whose output is random until its first clock
+  // edge under reset, so the checks wait for a clock with reset low
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   // Lanes of the block that hold this position's rank
   always_comb begin
@@ -43,7 +44,7 @@ module msv_dcvec_lane_chk
 
   // The one-cycle permutation needs exactly one source lane
   a_sort_source_single :
-  assert property (@(posedge clk) disable iff (edges != 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (ctrl.phase == PH_SORT) && (ctrl.step == STEP_W'(1) << ctrl.level) && active |->
       $onehot(
       rank_match
@@ -52,31 +53,33 @@ module msv_dcvec_lane_chk
 
   // Q and U have one write port each
   a_q_write_single :
-  assert property (@(posedge clk) disable iff (edges != 2'd2) !(q_row_done && q_right_done))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(q_row_done && q_right_done))
   else $error("%m: two merge multiply rows written in one cycle");
 
   a_u_write_single :
-  assert property (@(posedge clk) disable iff (edges != 2'd2) !(u_write_i && u_write_j))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(u_write_i && u_write_j))
   else $error("%m: two undo rows written in one cycle");
 
   // Every lane of the block issues the same column, so this lane's word read in the merge
-  // multiply is taken exactly if this lane's own issue selects it, on either half
+  // multiply is taken exactly if this lane's own issue selects it, on the left half or on a
+  // right half that has the column
   assign mm_takes_own = mm_issue && active &&
       ((KIDX_W'(base) + KIDX_W'(mm_col) == lane) ||
-       (KIDX_W'(base) + KIDX_W'(half) + KIDX_W'(mm_col) == lane));
+       ((KIDX_W'(base) + KIDX_W'(half) + KIDX_W'(mm_col) == lane) &&
+        (half + K_W'(mm_col) < size)));
 
   a_q_read_used_sort :
-  assert property (@(posedge clk) disable iff (edges != 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (ctrl.phase == PH_SORT) && q_read |-> active)
   else $error("%m: Q read in the sort by a lane outside the job");
 
   a_q_read_used_merge :
-  assert property (@(posedge clk) disable iff (edges != 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (ctrl.phase == PH_MMUL) && q_read |-> mm_takes_own)
   else $error("%m: Q read in the merge multiply whose word is not taken");
 
   a_q_read_used_out :
-  assert property (@(posedge clk) disable iff (edges != 2'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (ctrl.phase == PH_OUT) && q_read |-> (K_W'(lane) < ctrl.k))
   else $error("%m: Q read in the result write by lane %0d of a job of %0d", lane, ctrl.k);
 
@@ -84,9 +87,10 @@ endmodule
 
 // Bound to the lane RAM rather than the lane, because the lanes are hierarchical blocks in the
 // testbench library and Verilator also applies a bind to a block's port stub, where the lane's
-// own signals do not exist. The checks on the lane's select outputs are in msv_dcvec_undo_chk.
+// own signals do not exist. The checks on the lane's select outputs are in msv_dcvec_select_chk.
 bind msv_dcvec_ram msv_dcvec_lane_chk u_dcvec_lane_chk (
     .clk         (clk),
+    .rst_n       (rst_n),
     .ctrl        (ctrl),
     .lane        (lane),
     .base        (base),

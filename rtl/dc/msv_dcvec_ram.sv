@@ -4,6 +4,7 @@ module msv_dcvec_ram
   import msv_dc_pkg::*;
 (
     input  logic                   clk,
+    input  logic                   rst_n,
     input  dc_ctrl_t               ctrl,
     input  logic      [KIDX_W-1:0] lane,
     input  logic      [   K_W-1:0] base,
@@ -62,8 +63,9 @@ module msv_dcvec_ram
 
   assign block = STEP_W'(1) << ctrl.level;
 
+  // The reset serves only the bound checker, the RAMs and their selects have none
   logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.last};
+  assign unused_ctrl = ^{ctrl.sub, ctrl.tree, ctrl.last, rst_n};
 
   // Q RAM ports
   always_comb begin

@@ -4,6 +4,8 @@ module msv_dcvec_select
   import msv_pkg::*;
   import msv_dc_pkg::*;
 (
+    input  logic                   clk,
+    input  logic                   rst_n,
     input  dc_ctrl_t               ctrl,
     input  logic      [KIDX_W-1:0] lane,
     input  logic      [   K_W-1:0] base,
@@ -50,8 +52,10 @@ module msv_dcvec_select
 
   assign block = STEP_W'(1) << ctrl.level;
 
+  // The clock and reset serve only the checker bound to this module, which needs the select
+  // outputs inside the lane block
   logic unused_inputs;
-  assign unused_inputs = ctrl.last;
+  assign unused_inputs = ^{ctrl.last, clk, rst_n};
 
   // Close-pole pair of this position. The decode registers which lanes hold the two
   // halves of its tree group, so only the live flags are of this cycle. They change
