@@ -11,7 +11,7 @@ module msv_dc_slice (
     input  [1023:0] pole,
     input  [1023:0] weight_z,
     input  [  31:0] live,
-    input  [1023:0] rho,
+    input  [  31:0] rho,
     input  [1023:0] weight,
     input  [1023:0] root_tau,
     input  [1023:0] root_org,

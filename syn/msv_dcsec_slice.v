@@ -8,7 +8,7 @@ module msv_dcsec_slice (
     input  [1023:0] pole,
     input  [1023:0] weight_z,
     input  [  31:0] live,
-    input  [1023:0] rho,
+    input  [  31:0] rho,
     input  [1023:0] weight,
     output [  31:0] sec_weight,
     output [  31:0] sec_tau,

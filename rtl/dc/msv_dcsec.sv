@@ -38,7 +38,7 @@ module msv_dcsec
         .pole       (pole),
         .weight_z   (weight_z),
         .live       (live[index/LIVE_GROUP_LANES]),
-        .rho        (rho),
+        .rho        (rho[index]),
         .weight     (weight),
         .lane_weight(weight[index]),
         .lane_tau   (root_tau[index]),

@@ -13,7 +13,7 @@ module msv_dcsec_lane
     input  msv_fp32_t                pole       [K_MAX],
     input  msv_fp32_t                weight_z   [K_MAX],
     input  logic                     live       [K_MAX],
-    input  msv_fp32_t                rho        [K_MAX],
+    input  msv_fp32_t                rho,
     input  msv_fp32_t                weight     [K_MAX],
     output msv_fp32_t                lane_weight,
     output msv_fp32_t                lane_tau,
@@ -189,7 +189,7 @@ module msv_dcsec_lane
 
     // Weight bound of the last root, over every position before the rotations
     if (decode_q.defl_first) mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
-    if (decode_q.defl_second) mul_op[0] = op_add(rho[lane], mul_res[0]);
+    if (decode_q.defl_second) mul_op[0] = op_add(rho, mul_res[0]);
     if (decode_q.defl_sum) begin
       term = decode_q.defl_sum_in ? weight[decode_q.defl_index] : FP32_ZERO;
       add_op[0] = op_add(decode_q.defl_sum_start ? FP32_ZERO : add_res[0], term);
@@ -203,7 +203,7 @@ module msv_dcsec_lane
       mul_op[0] = op_add(weight_z[lane], weight_z[lane]);
     end
     if (decode_q.origin_second) begin
-      mul_op[0] = op_add(rho[lane], mul_res[0]);
+      mul_op[0] = op_add(rho, mul_res[0]);
       mul_op[1] = op_add(interior_q ? add_res[0] : sumw_q, FP_HALF);
     end
     if (decode_q.origin_pick) begin
