@@ -572,7 +572,10 @@ them:
   msv_dcvec_decode registers instead which lanes hold the two halves of
   the close-pole group at the coming tree step, and msv_dcvec_select masks
   those windows with the live flags and picks the pair's poles and weights
-  one-hot over the lanes. A merge lane reads its Q RAM in the merge
+  through a tree of 2:1 selects. Every merge lane keeps one copy of its
+  live flag for each group of four engine lanes (``LIVE_GROUP_LANES``),
+  and the merge and solver lanes of a group read that group's copies, so
+  no flop drives all the lanes of an engine. A merge lane reads its Q RAM in the merge
   multiply only in the step whose column is its own position, and in the
   result write only when its lane index is below K. No cycle of the
   schedule changes.
