@@ -455,16 +455,18 @@ applies a bind whose target is a hierarchical block to that block's port
 stub in the library's own run, where the block's internal signals do not
 exist. The checkers of the D&C lanes therefore bind to modules inside the
 lanes, which only the lane's own run sees: ``msv_dc_decode_chk`` to
-``msv_dcsec_decode`` and ``msv_dcvec_decode``, and ``msv_dcvec_lane_chk``
-to ``msv_dcvec_ram``. The decode modules see the sequencer's lookahead
-rather than its state, so the decode checker registers the lookahead,
-which ``msv_dc_engine_chk`` holds equal to the next state. The checks on
-the merge lane's select outputs (one rotation per undo group, a source for
-the permutation, the half of a merge multiply read) have no clocked module
-below the lane, so ``msv_dcvec_undo_chk`` binds to the lane itself and runs
-in the D&C unit test only. ``TB_CHECKERS=none`` builds a library without
-any checker in ``build/tb/<build>_nocheckers``, for comparing simulation
-speed.
+``msv_dcsec_decode`` and ``msv_dcvec_decode``, ``msv_dcvec_lane_chk``
+to ``msv_dcvec_ram`` and ``msv_dcvec_select_chk`` to ``msv_dcvec_select``.
+The decode modules see the sequencer's lookahead rather than its state, so
+the decode checker registers the lookahead, which ``msv_dc_engine_chk``
+holds equal to the next state. The select is combinational, and it takes
+the lane's clock and reset only for its checker, which checks the
+close-pole pair with its poles and weights, a source for the permutation
+and one rotation per undo group on the select's own outputs. The RAM
+checker checks that a Q read of the merge multiply is taken, on the left
+half or on a right half that has the column. The same checkers run in the
+D&C unit test. ``TB_CHECKERS=none`` builds a library without any checker
+in ``build/tb/<build>_nocheckers``, for comparing simulation speed.
 
 The testbench turns assertions off at time zero and on again after the
 second clock edge under reset. A flop with an asynchronous reset that
@@ -472,12 +474,11 @@ starts from a random value takes the reset only at an edge in simulation,
 and rst_n is low from time zero, so the state sampled at the first edge is
 not yet reset. Without this, reset assertions of ``msv_regs_chk`` and
 ``msv_cmd_chk`` fired in the first cycles of some seeds. That does not
-reach into the hierarchical blocks, so the lane checkers qualify
-themselves. Their reset comes from the synchronizer, whose output is
-random until its first clock edge, so ``msv_dc_decode_chk`` waits for an
-edge with reset low, and ``msv_dcvec_lane_chk``, whose RAM has no reset
-port, skips the first two edges. Every property of the latter also holds
-under reset.
+reach into the hierarchical blocks, so every lane checker is disabled by
+its own reset input (``disable iff``). That reset comes from the
+synchronizer, whose output is random until its first clock edge, so each
+lane checker also waits for an edge with reset low. The lane RAM and the
+select have no flops, and they take the reset for their checkers only.
 
 ``+SLACK=<n>`` moves every release that a test places at the earliest
 admissible cycle n cycles later, which helps to bound an unexpected
