@@ -890,7 +890,11 @@ three rows were one scratch copy with three faults and the last row a
 second copy, each run with ``+verilator+error+limit`` raised so that every
 assertion could report.
 None of those faults is kept in the tree. The fault and the msv_cmd unit
-test in which the assertion fired are listed below. The assertions
+test in which the assertion fired are listed below. The last row is a
+fault of the D&C merge lane's select, planted in a copy of the tree at
+commit 29d35fd and run with the D&C unit-test group named. Like the
+others it is a deliberate test bug, and it is not a row of the mutant
+table. The assertions
 ``a_live``, ``a_record_end`` and ``a_record_stable`` of
 msv_cmd_order_chk and both assertions of msv_gram_latency_chk have not
 been made to fire in simulation.
@@ -949,6 +953,13 @@ been made to fire in simulation.
      - a record request taken with its tag ending in binary 11 sent again
        (``msv_cmd_jobs``)
      - ``param errors``
+   * - Close-pole pair of a merge lane with its poles and weights
+       (``a_pair_pick`` of ``msv_dcvec_select_chk``)
+     - the left member picked as the first live lane of the left half
+       instead of the last (``msv_dcvec_select``)
+     - ``make dc-test-k8-close``, in the first job (pair 0, 2 picked where
+       1, 2 was expected), which stopped the run before any word of Λ or
+       Q_D was compared
 
 Continuous integration
 ----------------------
