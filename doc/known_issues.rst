@@ -51,27 +51,20 @@ Missed targets
      - Required
      - Best figure
      - Measured by
-   * - 3 ns at the slow corner, D&C engine over its lane abstracts
-     - positive setup slack
-     - -346.2 ps from the merge lanes' live flags through merge lane 0's
-       pair select into lane 0's operator set (two runs)
-     - ``make synth-abstract UNIT=msv_dc_engine ABSTRACTS=1 ABC_AREA=1
-       SYN_HIER_CORNERS=WC``
    * - CI time
      - about 30 minutes, well under 45
      - 2,121 s (35 minutes) on this machine, the mutants last; 3,003 s
        the run before
      - ``.ci/run``
 
-The D&C engine path starts at the live flag of lane 7, which drives all
-64 lanes of the engine in the same cycle and leaves the pre-placement
-buffering unbuffered (904 ps to the load). A second run with a 320 ps
-transition limit on the whole design did not change it. A copy of the
-live flop for each group of lanes, or the buffer tree after placement,
-would shorten it. Neither was tried. The lane slice alone now meets 3 ns
-(+62.5 ps at the slow corner, ``make synth-join UNIT=msv_dc_slice``) with
-the close-pole pair picked through a tree of 2:1 selects, because the
-slice assumes the usual 300 ps input delay on the live flags.
+The D&C engine over its lane abstracts now meets 3 ns at both corners on
+commit 29d35fd (+202.1 ps at the slow corner and +1,675.4 ps at the fast
+one, ``make synth-abstract UNIT=msv_dc_engine ABSTRACTS=1 ABC_AREA=1``).
+It had missed by 346.2 ps from the live flag of one merge lane, which
+drove all 64 lanes of the engine, and then by 215.5 ps from the rho output
+of one merge lane, which drove all 32 solver lanes (synthesis README,
+section D&C engine). msv_dc and msv_top have not been timed over the
+engine's abstract.
 
 The last whole run of ``.ci/run`` (fresh clone of commit fe333c3, empty
 HOME) passed in 2,121 s with the machine to itself: test 1,463 s, formal
@@ -103,13 +96,13 @@ Synthesis and layout
   msv_dc. The whole default build therefore has no timing figure, and its
   area and macro count are only a sum of unit figures (about 2,094,748 µm²
   and 608 macros without the Gram and Σ/V export buffers, the T buffers
-  and the glue logic). The D&C engine was timed at the slow corner only.
-* The fast-corner abstracts of the FP operators, the merge lane and the
-  lane operator set were written with both corners loaded in one run,
-  which gives fast-corner arcs close to slow-corner delays. The rule now
-  writes one corner per run, but those abstracts were not written
-  again, so msv_ubuild's fast-corner figure is pessimistic. A hold figure
-  through an abstract is not a hold sign-off.
+  and the glue logic).
+* The fast-corner abstracts of the FP operators were written with both
+  corners loaded in one run, which gives fast-corner arcs close to
+  slow-corner delays. The rule now writes one corner per run, but those
+  abstracts were not written again, so msv_ubuild's fast-corner figure is
+  pessimistic. The D&C lane abstracts were written again one corner per
+  run. A hold figure through an abstract is not a hold sign-off.
 * msv_dma was not synthesized again after the 42-entry write tracker
   and the reset AXI payloads, so its +1,251.9 ps is of the RTL before
   them. msv_cmd with the new drain bound meets 3 ns (+637.5 ps at the slow
@@ -158,13 +151,6 @@ Simulation
   runs of the ``ci`` tier. The default build's runs are not instrumented
   because they would cost up to twice as much. Unit-test builds are not
   instrumented.
-* ``msv_dcvec_undo_chk`` (close-pole pair, one rotation per undo group, a
-  permutation source, the half of a merge multiply read) runs in the D&C
-  unit test only, because it reads the merge lane's select outputs, which
-  have no clocked module below the hierarchical lane block. At the top
-  level ``msv_dcvec_lane_chk`` is weaker than before, without the
-  right-half condition and the permutation source. No planted fault was
-  run against the new pair-pick assertion.
 * The default-build D&C unit-test groups run in the ``full`` tier, so CI
   checks Λ and Q_D word by word at K = 8 only, and at K = 32 through σ, V
   and U.

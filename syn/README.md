@@ -228,18 +228,19 @@ into a multiplier, because each operand feeds two multipliers.
 
 Slack is in ps and area in µm² including macros. WC is the slow corner and BC
 the fast one, and the target is positive setup slack at both corners at
-3,000 ps. Rows of commit 2144960 come from `make synth-netlist` and
-`make synth-abstract` (the block level of `make synth-hier`) on the RTL of
-commit 2144960. The other rows are from `make synth UNIT=<unit>
+3,000 ps. The rows of the three D&C lane blocks and of commit 2144960 come
+from `make synth-netlist` and `make synth-abstract` (the block level of
+`make synth-hier`) on the commit in the last column, one corner per timing
+session for the D&C lanes. The other rows are from `make synth UNIT=<unit>
 SYN_STAGE=synth ABC_AREA=1` on the commit in the last column. The RTL of
 those rows has not changed since. msv_dcvec_lane and msv_hh_store are mapped with
 the speed ABC script, the rest with the area script.
 
 | Block or unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Commit |
 |---|---|---|---|---|---|---|---|---|
-| msv_dcsec_lane (32 per engine) | 25,457 | 2,663 | 0 | 1431.2 | 12.6 | 1934.7 | 22.1 | 2144960 |
-| msv_dcvec_lane (32 per engine) | 87,842 | 8,913 | 3 | 1575.2 | 30.6 | 2013.7 | 20.7 | 2144960 |
-| msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 | 2144960 |
+| msv_dcsec_lane (32 per engine) | 23,694 | 2,512 | 0 | 1484.9 | 12.6 | 1957.7 | 22.1 | 29d35fd |
+| msv_dcvec_lane (32 per engine) | 87,659 | 8,915 | 3 | 1523.8 | 30.6 | 2009.2 | 18.4 | 6600b51 |
+| msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1880.8 | 20.0 | 6600b51 |
 | msv_cmd | 143,149 | 18,581 | 0 | 637.5 | 12.6 | 1627.8 | 22.1 | 32db3d6 |
 | msv_dma | 64,915 | 9,146 | 0 | 1251.9 | 28.5 | 2004.6 | 27.7 | 2144960 |
 | msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | 2144960 |
@@ -387,7 +388,9 @@ after the path reports above, so the paths from `live`, `q_rd_data` and
 `lane` have no figure of their own, and `slack.py` wrote no results line.
 The same slice timed with the three lanes' abstracts in place of their
 netlists gave +66.7 ps at the slow corner on the same path, 4 ps more than
-the flattened netlist.
+the flattened netlist. The wrapper now follows the merge lane's eight live
+copies and the solver lane's single rho, and the slice was not run again on
+them.
 
 Before, the slice missed by 24.7 ps (commit 6dbacb8), on a path from a live
 flag through the merge lane's close-pole pair pick, whose one-hot select
@@ -396,51 +399,67 @@ shared adder 2. The merge lane now picks the pair through a tree of 2:1
 selects (`msv_dcvec_select`). For the left member a node takes its upper
 child's pick when the upper child holds a live lane of the left half, and
 otherwise the lower child's, and the right member mirrors this, so each
-level waits only for the OR of its own live flags. No cycle of the schedule moved. The checker
-`msv_dcvec_lane_chk` compares the picked pair, its poles and its weights
-with the last and first live positions of the tree group formed from the
-current state, and `make dc-test-k8-*` and `make dc-test-default-*` pass
-with it. Earlier versions missed by 559 ps with no decode registered
+level waits only for the OR of its own live flags. No cycle of the schedule
+moved. The checker `msv_dcvec_select_chk` compares the picked pair, its
+poles and its weights with the last and first live positions of the tree
+group formed from the current state. `make dc-test-k8-*` passes with it on
+commit 29d35fd, and `make dc-test-default-*` passed with the same check in
+its earlier place on commit 2144960 and was not run again. Earlier versions missed by 559 ps with no decode registered
 (commit c07e00c) and by 163.1 ps with only the solver's decode registered
 (commit bcdf15e).
 
 msv_dc_engine is timed over the abstracts of its 32 solver lanes, 32 merge
 lanes and 32 lane operator sets (`make synth-abstract UNIT=msv_dc_engine
-ABSTRACTS=1 ABC_AREA=1 SYN_HIER_CORNERS=WC`, RTL of commit 2144960). Its
-rest is the sequencer, the output bank with its 16 `fakeregfile_128x64`
-macros, the row permutation onto the output bank and the cross-lane wiring.
-Yosys took about 7 minutes for it with the lanes as black boxes, and each
-timing session about 5 minutes. The figures count the whole engine, lanes
-included, and msv_dc holds two engines.
+ABSTRACTS=1 ABC_AREA=1`). Its rest is the sequencer, the output bank with
+its 16 `fakeregfile_128x64` macros, the row permutation onto the output
+bank and the cross-lane wiring. For the two newer rows the lane abstracts
+were made on the RTL of the row's commit with `make synth-netlist` and
+`make synth-abstract`, one corner per timing session. On the shared
+machine Yosys took 13 and 22 minutes for the engine with the lanes as black
+boxes, and each timing session about 10. The figures count the whole
+engine, lanes included, and msv_dc holds two engines.
 
-| Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|
-| msv_dc_engine | 5,149,689 | 546,332 | 112 | -346.2 | -20.0 | not run | not run |
+| Unit | Commit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|---|---|
+| msv_dc_engine | 2144960 | 5,149,689 | 546,332 | 112 | -346.2 | -20.0 | not run | not run |
+| msv_dc_engine | 6600b51 | 5,143,391 | 546,394 | 112 | -215.5 | -20.0 | 1468.7 | -20.0 |
+| msv_dc_engine | 29d35fd | 5,086,975 | 541,553 | 112 | 202.1 | -20.0 | 1675.4 | -20.0 |
 
-The engine misses 3 ns at the slow corner. The worst path starts at the
-live flag of merge lane 7 (`u_dcvec.g_lane[7].u_lane/lane_live`, 904 ps
-from the clock in the lane's abstract at the load of the live bus), runs
-through the close-pole pair select of merge lane 0 (703 ps) and ends in the
-request inputs of lane 0's operator set, whose abstract needs 1,739 ps of
-setup. The live flag of one lane feeds the selects of all 64 lanes in the
-same cycle. The pre-placement buffering inserted 19,672 buffers in the
-engine but none on that net, also with a design-wide transition limit of
-320 ps in a second run, so the 904 ps are the lane's output driver
-extrapolated to the whole bus. The slice run
-above assumed the 300 ps port budget for the same flag. Either a buffer tree
-on the cross-lane nets, which the flow builds only after placement, or a
-copy of the live flop per group of lanes would shorten this path. Neither
-was tried, so the engine figure stands as a miss.
+At commit 2144960 the worst path started at the live flag of merge lane 7
+(`u_dcvec.g_lane[7].u_lane/lane_live`, 904 ps from the clock in the lane's
+abstract at the load of the live bus), ran through the close-pole pair
+select of merge lane 0 (703 ps) and ended in the request inputs of lane 0's
+operator set, whose abstract needs 1,739 ps of setup. The live flag of one
+lane fed the selects of all 64 lanes in the same cycle, and the
+pre-placement buffering left that net alone, also with a design-wide
+transition limit of 320 ps in a second run. The slice run above assumed
+the 300 ps port budget for the same flag.
 
-The worst hold path at the slow corner runs from the `back_rd_valid` input
+Each merge lane now holds one copy of its live flop for every group of
+four engine lanes, and a copy drives the four merge and four solver lanes
+of its group (`LIVE_GROUP_LANES` in `msv_dc_pkg`). The copies sit in
+processes marked `keep`, because Yosys merges equal flops otherwise, and
+the merge lane's netlist holds the eight copies beside its own live flop.
+No cycle of the schedule moved. With the copies (commit 6600b51) the live
+path no longer showed, and the worst path ran from the rho output of merge
+lane 21 (1,129.5 ps from the clock) into the request inputs of lane 0's
+operator set. The solver lane took the whole rho bus and selected its own
+entry by its lane index, which is a port of the block, so every rho bit
+drove all 32 solver lanes. Each solver lane now takes only its own rho
+(commit 29d35fd).
+
+On commit 29d35fd the engine meets 3 ns at the slow corner with 202.1 ps
+to spare and at the fast corner with 1,675.4 ps, both corners on
+abstracts written one corner per session. The worst path now starts at copy 0 of the live flag of
+merge lane 30 (211.5 ps from the clock at the load of its group), runs
+through the request select of solver lane 0 (917.8 ps) and ends in lane
+0's operator set, whose abstract needs 1,668.6 ps of setup. The engine
+has 56,416 cells fewer than at commit 6600b51, which are the rho selects
+of its 32 solver lanes (1,763 cells each).
+
+The worst hold path at both corners runs from the `back_rd_valid` input
 port straight into an output bank macro pin (-20.0 ps, section Constraints
-and timing). The fast corner was not run, because the fast-corner abstracts
-of the merge lane and the lane operator set were written in a session with
-both corners loaded, in which `write_timing_model` takes the slow corner's
-internal delays for the fast corner's arcs. The rule now writes each corner
-in a session of its own, and only the solver lane's fast-corner abstract
-has been written that way so far. msv_dc and msv_top were not run over the
-engine's abstract.
+and timing). msv_dc and msv_top were not run over the engine's abstract.
 
 ## Whole design
 
