@@ -458,16 +458,18 @@ applies a bind whose target is a hierarchical block to that block's port
 stub in the library's own run, where the block's internal signals do not
 exist. The checkers of the D&C lanes therefore bind to modules inside the
 lanes, which only the lane's own run sees: ``msv_dc_decode_chk`` to
-``msv_dcsec_decode`` and ``msv_dcvec_decode``, and ``msv_dcvec_lane_chk``
-to ``msv_dcvec_ram``. The decode modules see the sequencer's lookahead
-rather than its state, so the decode checker registers the lookahead,
-which ``msv_dc_engine_chk`` holds equal to the next state. The checks on
-the merge lane's select outputs (one rotation per undo group, a source for
-the permutation, the half of a merge multiply read) have no clocked module
-below the lane, so ``msv_dcvec_undo_chk`` binds to the lane itself and runs
-in the D&C unit test only. ``TB_CHECKERS=none`` builds a library without
-any checker in ``build/tb/<build>_nocheckers``, for comparing simulation
-speed.
+``msv_dcsec_decode`` and ``msv_dcvec_decode``, ``msv_dcvec_lane_chk``
+to ``msv_dcvec_ram`` and ``msv_dcvec_select_chk`` to ``msv_dcvec_select``.
+The decode modules see the sequencer's lookahead rather than its state, so
+the decode checker registers the lookahead, which ``msv_dc_engine_chk``
+holds equal to the next state. The select is combinational, and it takes
+the lane's clock and reset only for its checker, which checks the
+close-pole pair with its poles and weights, a source for the permutation
+and one rotation per undo group on the select's own outputs. The RAM
+checker checks that a Q read of the merge multiply is taken, on the left
+half or on a right half that has the column. The same checkers run in the
+D&C unit test. ``TB_CHECKERS=none`` builds a library without any checker
+in ``build/tb/<build>_nocheckers``, for comparing simulation speed.
 
 The testbench turns assertions off at time zero and on again after the
 second clock edge under reset. A flop with an asynchronous reset that
@@ -475,12 +477,11 @@ starts from a random value takes the reset only at an edge in simulation,
 and rst_n is low from time zero, so the state sampled at the first edge is
 not yet reset. Without this, reset assertions of ``msv_regs_chk`` and
 ``msv_cmd_chk`` fired in the first cycles of some seeds. That does not
-reach into the hierarchical blocks, so the lane checkers qualify
-themselves. Their reset comes from the synchronizer, whose output is
-random until its first clock edge, so ``msv_dc_decode_chk`` waits for an
-edge with reset low, and ``msv_dcvec_lane_chk``, whose RAM has no reset
-port, skips the first two edges. Every property of the latter also holds
-under reset.
+reach into the hierarchical blocks, so every lane checker is disabled by
+its own reset input (``disable iff``). That reset comes from the
+synchronizer, whose output is random until its first clock edge, so each
+lane checker also waits for an edge with reset low. The lane RAM and the
+select have no flops, and they take the reset for their checkers only.
 
 ``+SLACK=<n>`` moves every release that a test places at the earliest
 admissible cycle n cycles later, which helps to bound an unexpected
@@ -1057,7 +1058,11 @@ three rows were one scratch copy with three faults and the last row a
 second copy, each run with ``+verilator+error+limit`` raised so that every
 assertion could report.
 None of those faults is kept in the tree. The fault and the msv_cmd unit
-test in which the assertion fired are listed below. The assertions
+test in which the assertion fired are listed below. The last row is a
+fault of the D&C merge lane's select, planted in a copy of the tree at
+commit 29d35fd and run with the D&C unit-test group named. Like the
+others it is a deliberate test bug, and it is not a row of the mutant
+table. The assertions
 ``a_live``, ``a_record_end`` and ``a_record_stable`` of
 msv_cmd_order_chk, ``a_one_request`` and ``a_limits`` of msv_cmd_calc_chk
 and both assertions of msv_gram_latency_chk have not been made to fire in
@@ -1119,6 +1124,13 @@ simulation.
      - a record request taken with its tag ending in binary 11 sent again
        (``msv_cmd_jobs``)
      - ``param errors``
+   * - Close-pole pair of a merge lane with its poles and weights
+       (``a_pair_pick`` of ``msv_dcvec_select_chk``)
+     - the left member picked as the first live lane of the left half
+       instead of the last (``msv_dcvec_select``)
+     - ``make dc-test-k8-close``, in the first job (pair 0, 2 picked where
+       1, 2 was expected), which stopped the run before any word of Λ or
+       Q_D was compared
 
 Continuous integration
 ----------------------
