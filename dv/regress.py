@@ -222,7 +222,7 @@ def main():
     parser.add_argument("--tier", choices=TIERS, default="ci",
                         help="ci, or full for every line of the unit and top-level lists")
     parser.add_argument("--build", default="", help="top-level runs of this build only")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--memory", type=float, default=10.0, help="GB that the running entries may hold")
     parser.add_argument("--timeout", type=int, default=3000)
     parser.add_argument("--only", default="", help="regular expression on test names")
@@ -265,7 +265,7 @@ def main():
     table = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
     for line in open(table):
         if line.startswith("M"):
-            test = line.rstrip("\n").split("\t")[6]
+            test = line.rstrip("\n").split("\t")[6].split()[0]
             for job in jobs:
                 if job.name == test or job.name.startswith(test + "-"):
                     job.cost += MUTANT_ROW
@@ -318,7 +318,10 @@ def main():
         subprocess.run(["sh", "dv/tb/cover_holes.sh", "dv/tb/cover_points.list", holes], cwd=ROOT)
     for name in failed:
         print("failed: %s" % name)
-    print("regression took %.0f s" % (time.time() - start))
+    build_cpu = sum(results[job.name][4] for job in jobs if job.build)
+    test_cpu = sum(results[job.name][4] for job in tests)
+    print("regression took %.0f s, %.0f s of CPU (%.0f s in builds, %.0f s in tests)"
+          % (time.time() - start, build_cpu + test_cpu, build_cpu, test_cpu))
     print("%d passed, %d failed" % (len(passed), len(failed)))
     return 1 if failed else 0
 
