@@ -27,13 +27,20 @@ GATE = threading.Condition()
 ROW_MEMORY = [(r"^cmd", 4.5), (r"^dc-", 2.0), (r"", 1.5)]
 
 
+# A catching test may be narrowed by make variables after its name, such as CMD_CASE='lead'
+NARROW = re.compile(r"^(\s*\w+=('[^']*'|[^\s']+))*\s*$")
+
+
 def read_table():
     rows = []
     for index, line in enumerate(open(TABLE), 1):
         if line.startswith("M"):
-            ident, path, number, kind, old, new, test = line.rstrip("\n").split("\t")[:7]
+            ident, path, number, kind, old, new, column = line.rstrip("\n").split("\t")[:7]
+            test, _, narrow = column.partition(" ")
+            if not NARROW.match(narrow):
+                raise SystemExit("%s:%d: expected <test> [VARIABLE=value ...]" % (TABLE, index))
             rows.append(dict(id=ident, path=path, line=int(number), kind=kind, old=old, new=new, test=test,
-                             table_line=index))
+                             narrow=narrow.strip(), table_line=index))
     return rows
 
 
@@ -182,13 +189,24 @@ def apply_and_run(row, timeout):
     # relative to that tree, so only the C++ that the planted line changes is compiled again
     environment = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(ROOT, "build", "ccache")),
                        CCACHE_BASEDIR=ROOT)
-    try:
-        result = subprocess.run(test_command(row["test"]), shell=True, cwd=copy, timeout=timeout, env=environment,
-                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-        output, code = result.stdout, result.returncode
-    except subprocess.TimeoutExpired:
-        return "survived (wall-clock time-out after %d s is no kill)" % timeout, ""
-    open(os.path.join(WORK, row["id"] + ".log"), "w").write(output)
+    # The row's CPU time is that of every process of its test, waited for by wait4
+    log_name = os.path.join(WORK, row["id"] + ".log")
+    with open(log_name, "w") as log:
+        command = test_command(row["test"])
+        if row["narrow"]:
+            command = " && ".join("%s %s" % (part, row["narrow"]) for part in command.split(" && "))
+        process = subprocess.Popen(command, shell=True, cwd=copy, env=environment, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        timer = threading.Timer(timeout, lambda: os.killpg(process.pid, 9))
+        timer.start()
+        start = time.time()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+    row["cpu"] = usage.ru_utime + usage.ru_stime
+    code = os.waitstatus_to_exitcode(status)
+    output = open(log_name).read()
+    if time.time() - start >= timeout:
+        return "survived (wall-clock time-out after %d s is no kill)" % timeout, output
     summary = SUMMARY.findall(output)
     # Only a test that ran can kill. A compiler killed by the kernel or a crash before the
     # simulation started prints no error line, and is a failed build, not a kill.
@@ -201,7 +219,7 @@ def apply_and_run(row, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--memory", type=float, default=18.0,
                         help="GB that the running rows may hold, one row always allowed")
@@ -260,14 +278,17 @@ def main():
                 failing.append(row["id"])
             elif row["id"] in known or row["id"] in waived:
                 state = "killed, remove it from known_survivors.txt or waivers.txt"
-            print("%-6s %s %-32s %-18s %6.0f s  %s" % (verdict, row["id"], "%s:%d" % (row["path"], row.get(
-                "planted", row["line"])), row["test"], seconds, state), flush=True)
+            print("%-6s %s %-32s %-18s %6.0f s %6.0f s CPU  %s" % (verdict, row["id"], "%s:%d" % (
+                row["path"], row.get("planted", row["line"])), " ".join((row["test"], row["narrow"])).strip(),
+                seconds, row.get("cpu", 0.0), state),
+                  flush=True)
 
     # The closing lines name every failing row, so a log cut short at the end still shows them
     failing.sort()
     for ident in failing:
         row = next(row for row in rows if row["id"] == ident)
         print("failed: %s %s:%d %s" % (ident, row["path"], row["line"], row["test"]))
+    print("rows took %.0f s of CPU" % sum(row.get("cpu", 0.0) for row in rows))
     print("%d passed, %d failed%s" % (len(rows) - len(failing), len(failing),
                                       (": " + " ".join(failing)) if failing else ""))
     return 1 if failing else 0
