@@ -7,11 +7,11 @@ BACK_CHK := rtl/back/msv_back_chk.sv
 BACK_MODEL_SRCS := $(addprefix dv/model/,msv_fp.c msv_model.c msv_model_ub.c msv_model_hh.c \
   msv_model_dc.c msv_model_back.c msv_dpi.c)
 BACK_CFLAGS := -ffp-contract=off -fno-math-errno -I$(abspath dv/model)
-# The K_MAX 8 run takes seconds, so its C++ is compiled without optimization, which
-# saves the mutant rows that rebuild it most of the compile time
+# Every run takes seconds, so the C++ is compiled without optimization, which saves most of
+# the compile time, the mutant rows that rebuild K_MAX 8 included
 BACK_OPT_8 := -O0
-BACK_OPT_16 := -O2
-BACK_OPT_32 := -O2
+BACK_OPT_16 := -O0
+BACK_OPT_32 := -O0
 
 .PHONY: back-test back-lint back-test-k8 back-test-k16 back-test-k32
 

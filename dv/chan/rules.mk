@@ -5,7 +5,7 @@ CHAN_DIR := dv/chan
 CHAN_MODEL_DIR := dv/model
 
 # FP code must not fuse multiplies and adds
-CHAN_CFLAGS := -O2 -ffp-contract=off -fno-math-errno -I$(abspath $(CHAN_MODEL_DIR))
+CHAN_CFLAGS := -O0 -ffp-contract=off -fno-math-errno -I$(abspath $(CHAN_MODEL_DIR))
 # The model's own source list when its fragment is loaded, else every model file
 CHAN_MODEL_C = $(or $(MODEL_DPI_SRCS),$(abspath $(wildcard $(CHAN_MODEL_DIR)/msv_fp.c \
   $(CHAN_MODEL_DIR)/msv_model*.c) $(CHAN_MODEL_DIR)/msv_dpi.c))

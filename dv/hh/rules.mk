@@ -1,7 +1,8 @@
 # Householder stage: unit tests on the three K_MAX builds, and lint
 HH_BUILD := build/hh
 HH_FPU ?= rtl
-HH_CFLAGS := -O2 -ffp-contract=off
+# The runs take seconds, so the C++ is compiled without optimization
+HH_CFLAGS := -O0 -ffp-contract=off
 # Flops and RAMs start from random values drawn from this seed
 HH_SEED ?= 1
 HH_JOBS ?= 4
