@@ -10,9 +10,12 @@ CMD_TB := dv/cmd/cmd_build.vlt dv/cmd/tb_cmd.sv
 CMD_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
   -CFLAGS "-O0" --build-jobs 2 +incdir+dv/cmd --top-module tb_cmd
 
+# A mutant row may name one case of the testbench (CMD_CASE=<name>), which then runs alone
+CMD_CASE ?=
+
 # More seeds of the random stream alone, some of them with jobs that miss the lead behind the
 # eight job slots (a few seconds each)
-CMD_STREAM_SEEDS := 4 6 9 19 23 42
+CMD_STREAM_SEEDS := $(if $(CMD_CASE),,4 6 9 19 23 42)
 
 .PHONY: cmd-test cmd-lint cmd-formal cmd-header
 
@@ -20,7 +23,8 @@ cmd-test: cmd-header
 	@mkdir -p $(CMD_BUILD)
 	verilator $(CMD_VFLAGS) --Mdir $(CMD_BUILD)/obj_tb $(CMD_RTL) $(CMD_CHK) $(CMD_TB) > $(CMD_BUILD)/build.log 2>&1 \
 	  || (tail -30 $(CMD_BUILD)/build.log; exit 1)
-	$(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+7 +verilator+quiet > $(CMD_BUILD)/tb.log; status=$$?; grep -E "^(tb_cmd|FAIL|  |[0-9]+ passed, [0-9]+ failed|.*Assertion failed)" $(CMD_BUILD)/tb.log; exit $$status
+	$(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+7 +verilator+quiet $(if $(CMD_CASE),"+TEST=$(CMD_CASE)") \
+	  > $(CMD_BUILD)/tb.log; status=$$?; grep -E "^(tb_cmd|FAIL|  |[0-9]+ passed, [0-9]+ failed|.*Assertion failed)" $(CMD_BUILD)/tb.log; exit $$status
 	@python3 dv/cmd/check_result.py $(CMD_BUILD)/tb.log
 	@for seed in $(CMD_STREAM_SEEDS); do \
 	  $(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+$$seed +verilator+quiet "+TEST=random stream" \
