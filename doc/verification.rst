@@ -957,7 +957,12 @@ and then runs six make targets side by side. ``make test`` runs in the
 foreground. Elab and then lint run in one background job, formal runs in
 another, and ``make mutants`` runs in a third, where each row waits until
 the regression has run its catching test. ``make coverage`` merges the
-coverage data once ``make test`` is done. Each step prints its time, the
+coverage data once ``make test`` is done. The number of parallel jobs of
+each step follows the cores that the run may use (``nproc``, which counts
+``taskset``). Formal runs at normal priority and the other steps at
+``nice 10``, because the formal tasks have wall-clock limits (300 s, 540 s
+for the Gram proof) that a machine of two cores shared with the other steps
+would otherwise exceed. Each step prints its wall-clock and CPU time, the
 logs of the background steps follow at the end, and the last line is the
 ``N passed, M failed`` line of ``make test``. Every target must pass, and
 a target that cannot run, a missing rule included, fails the run.
@@ -982,6 +987,7 @@ a target that cannot run, a missing rule included, fails the run.
      - ``make formal``
      - from the start, beside test
      - every SymbiYosys task of section Formal proofs, three at a time
+       (two on two cores)
    * - test
      - ``make test``
      - from the start
@@ -991,7 +997,8 @@ a target that cannot run, a missing rule included, fails the run.
      - ``make mutants``
      - from the start, each row after its catching test
      - every row of ``dv/mutants/mutants.tsv`` against its catching test,
-       three at a time within 9 GB, four within 18 GB once test is done
+       three at a time within 9 GB on eight cores, four within 18 GB once
+       test is done
    * - coverage
      - ``make coverage``
      - after test
@@ -1027,8 +1034,10 @@ for the default testbench, 2 GB for the other testbenches, 0.3 GB for a
 top-level run), and the running jobs hold at most ``--memory`` GB
 together (10 by default, 8 in CI, so that the default testbench can build
 beside ``cmd``), with one job always allowed to run. ``--jobs`` sets how many run
-at once (the number of cores by default). Each line of the output gives a
-job's wall-clock and CPU time.
+at once (the number of cores the process may use by default, so
+``taskset`` counts). Each line of the output gives a job's wall-clock and
+CPU time, and the closing lines give the CPU time of the builds and of the
+tests.
 
 The jobs beside the regression in CI hold at most this much memory:
 
@@ -1057,11 +1066,13 @@ measured in a whole run.
 Decisions
 ~~~~~~~~~
 
-The aim is half an hour on eight cores and 23 GB, and a run must end well
-inside 45 minutes, because a CI machine may have fewer cores and a run
-past two hours does not land. The last run before the changes below took
-4,274 s, set by ``make test`` and ``make mutants`` one after the other.
-These choices were made to bring it down:
+A CI machine may have only two cores, and a run past two hours does not
+land. So the whole of ``.ci/run`` must fit in 9,000 s of CPU time (user
+and system, from ``time``), which two cores finish in 75 minutes, and a
+run on two cores must end within 90 minutes. About 600 s of that is kept
+for tests still to come. On eight cores the aim stays half an hour in
+23 GB. These choices were made to bring the run down, the earlier ones
+for its wall-clock time and the later ones for its CPU time:
 
 * Lint no longer runs before everything else. Elab and then lint run
   beside the regression in one background job, one process at a time,
@@ -1095,16 +1106,31 @@ These choices were made to bring it down:
   finish cycle there, which ``make test-full`` still checks. There is no
   K_MAX 16 D&C unit-test build to put in CI instead.
 * Fewer ``ci`` runs on the K_MAX 32 builds (section What runs outside CI).
-  Their testbenches are the costliest to build (569 s of CPU for the
-  default one) and their runs the slowest, and a build is needed for
-  even one run, so each keeps the runs that depend on its parameters.
+  Their testbenches are the costliest to build (548 to 735 s of CPU) and
+  their runs the slowest, and a build is needed for even one run, so each
+  keeps the runs that depend on its parameters.
 * Every testbench builds with two compile jobs (``TB_CXX_JOBS=2``), so
   that several builds fit beside each other in memory.
-* The mutant table keeps its catching tests. Every row already runs a
-  K_MAX 8 unit test or the test of a unit that has no K_MAX variants
-  (``cmd``, ``fpu``, ``chan-ubuild``), except M18, which is waived as equivalent and so
-  cannot be moved to a narrower test that kills it. It still runs
-  ``back`` on all three builds.
+* Every mutant row runs the narrowest test that kills it (section Mutant
+  runner). The eleven ``cmd`` rows name the one case of the testbench
+  that fails first on their fault, which runs alone, so a row costs the
+  compile of msv_cmd's own classes and a few seconds of simulation. In
+  the last CI run they took 62 to 76 s of CPU each, and 206 s (M03) and
+  213 s (M07) where the fault changes the testbench's own class, whose
+  42 MB file is then compiled again. With the whole test they had taken
+  104 to 1,252 s of wall-clock time each. M19 runs the smallest U builder
+  build only, and M18, which is waived as equivalent, runs ``back-k8``
+  only instead of all three back builds.
+* The unit testbenches of chan, back and hh are compiled without
+  optimization, because each of their runs takes seconds. ``chan-ubuild``
+  took 175 s of CPU at ``-O0`` against 376 s at ``-O2``, ``back-k32``
+  93 s against 174 s and ``hh-k32`` 110 s against 208 s. The dma
+  builds of K_MAX 16 and 32 stay optimized, because a seed of
+  ``dma-default`` took 20 s of CPU at ``-O0`` against 4 s.
+* The top-level directed tests run in CI on K_MAX 8 rather than on the
+  default build (section What runs outside CI).
+* The number of parallel jobs follows the cores of the run, and formal
+  runs ahead of the other steps (section Continuous integration).
 
 The top-level regression list has one run a line, ``<tier> <build>
 <test> <seed> [+plusargs]``. A run is named ``tb/<build>/<test>/<seed>``,
@@ -1125,70 +1151,77 @@ CI.
      - ``ci`` runs
      - Kept in CI
    * - default
-     - 29
-     - every directed test but the second seed of ``single`` and the
-       reset, busy release and late input tests, two random draws
-       (seed 1, and seed 12 with resets and one ring), and seed 1 of
-       ``corners``, ``u_int16`` and ``mixed_iters``
+     - 11
+     - the tests that need K = 32 or M = 128 (``large_k``,
+       ``large_then_small_k32``, ``m128_stream``) and ``latency``, two
+       random draws (seed 1, and seed 12 with resets and one ring), seed 1
+       of ``corners``, ``u_int16`` and ``mixed_iters``, and the register
+       and parameter error tests
    * - K_MAX 8
-     - 32
+     - 46
      - four random draws, ``corners``, ``u_int16`` and ``mixed_iters``
-       seed 1, the register, reset, parameter error, busy release and
-       late input tests, ``overrun_u``, ``bus_error_rings``,
-       ``error_same_cycle``, the drain bound tests, ``export_padding``,
-       the six control-plane tests (``overrun_cascade``,
-       ``write_allow_edges``, ``jump_wb_time``, ``inflight_jump``,
-       ``slot_wait``, ``request_order``), and ``single``, ``out_masks``,
-       ``rings`` and ``timebase_jump``, whose cover points the
-       instrumented builds would otherwise miss
+       seed 1, every directed test of the default build from ``single`` to
+       ``slow_writes`` with the ``s1`` to ``s6`` tests, the register, reset,
+       parameter error, busy release and late input tests, ``overrun_u``,
+       ``bus_error_rings``, ``error_same_cycle``, the drain bound tests,
+       ``export_padding`` and the six control-plane tests
+       (``overrun_cascade``, ``write_allow_edges``, ``jump_wb_time``,
+       ``inflight_jump``, ``slot_wait``, ``request_order``)
    * - K_MAX 8 with the RAM macro models (``k8macro``)
      - 4
      - two random draws, ``corners`` and ``u_int16`` seed 1
    * - K_MAX 16
-     - 11
-     - four random draws, ``corners`` and ``u_int16`` seed 1, and the
-       register, reset, parameter error, busy release and late input
-       tests
-   * - M_MAX 32, M_MAX 64
-     - 6 each
+     - 9
      - two random draws (seed 1, and seed 12 with resets and one ring),
-       ``corners`` and ``u_int16`` seed 1, and the register and parameter
-       error tests
+       ``corners`` and ``u_int16`` seed 1, and the register, reset,
+       parameter error, busy release and late input tests
+   * - M_MAX 32, M_MAX 64
+     - 5 each
+     - one random draw (seed 1, 12 jobs), ``corners`` and ``u_int16``
+       seed 1, and the register and parameter error tests
 
-The default build keeps its directed tests because they hit most of the
-cover points of the test plan, and many of those points are hit by one
-test alone in the default-build logs (the outcome and flag points of
-``bus_errors``, ``timebase_jump`` and ``slow_writes``, the output masks of
-``out_masks``, the channel kinds of ``degenerate``, ``k_5_to_8`` of
-``large_k``). They also take 1.5 to 103 s of CPU each, less than a
-random draw. The runs moved to ``full`` on this build repeat what
-another ``ci`` run of the same build or the K_MAX 8 build already checks:
-``single`` seed 2 (seed 1 stays), the reset, busy release and late input
-tests (in CI on K_MAX 8 and 16, and resets under traffic stay in random
-seed 12), and random seeds 2 and 11 (seeds 1 and 12 stay, with the same
-plusargs between them).
+The directed tests run in CI on K_MAX 8, where they cost a quarter of
+their default-build CPU time even instrumented (``back_to_back`` 5.5 s
+against 22 s), and where their data counts for coverage. The default
+build keeps the runs that need its K_MAX or M_MAX and the draws over its
+own range. These runs left the ``ci`` tier for ``full``:
 
-On M_MAX 32 and 64 the runs kept are those that depend on M_MAX: random
-draws and corners over the build's own range of M, the U export in int16,
-the BUILD register and the parameter check at M_MAX + 1. The
-reset, busy release and late input tests do not depend on M_MAX and stay
-in CI on K_MAX 8 and 16. The K_MAX 8 and 16 builds keep every ``ci`` run.
-Their testbenches are cheaper to build (311 s of CPU at K_MAX 8 against
-569 s for the default build), and K_MAX 8 carries the error, overrun and
-drain bound tests.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Runs moved to ``full``
+     - Still in CI
+   * - default
+     - ``single``, ``back_to_back``, ``out_masks``, ``large_then_small``,
+       ``backpressure``, ``degenerate``, ``rings``, ``slot_release``,
+       ``timebase_jump``, ``bus_errors``, ``s1_conflict`` to
+       ``s6_slot_jump``, ``concurrent_clear`` and ``slow_writes``, seed 1
+       each (18 runs, 326 s of CPU in the last measurement)
+     - each on K_MAX 8, with K up to 8 only
+   * - K_MAX 16
+     - ``random`` seed 2 (``+JOBS=8 +RESET=1``) and seed 11 (``+JOBS=12
+       +RINGS=1``)
+     - the same seeds and plusargs on K_MAX 8
+   * - M_MAX 32, M_MAX 64
+     - ``random`` seed 12 (``+JOBS=8 +RESET=1 +RINGS=1``)
+     - the same draw on the default, K_MAX 8 and K_MAX 16 builds
+
+So CI no longer runs the directed tests with K above 8. The K = 32 paths
+stay in CI through ``large_k``, ``large_then_small_k32`` and the draws of
+the default build, and resets under traffic stay in CI on three builds.
 
 The RAM wrappers on the macro models that would be taped out
-(``MSV_RAM_MACROS``) run as build ``k8macro`` in CI, with two random
-draws and seed 1 of ``corners`` and ``u_int16``, and every other build
+(``MSV_RAM_MACROS``) run as build ``k8macro`` in CI, and every other build
 has its macro variant (``defaultmacro``, ``k16macro``, ``m32macro``,
 ``m64macro``) in the ``full`` tier. A build name ending in ``macro`` is
 the shipped build of that name with the define, in its own folder, and
 its runs are checked against the model bit for bit like the others.
 
-The ``full`` tier holds the other random seeds (24 jobs each), seeds 2 to
-4 of ``corners`` and ``u_int16``, the rest of the directed tests on the
-four smaller builds, the error, stall and overrun tests on the default
-build, and the ``drain_*`` shapes on the K_MAX 16 build. In
+The ``full`` tier also holds the other random seeds (24 jobs each), seeds
+2 to 4 of ``corners`` and ``u_int16``, the reset, busy release and late
+input tests on the default build, the error, stall and overrun tests on
+the default build, and the ``drain_*`` shapes on the K_MAX 16 build. In
 ``dv/regress.list`` the ``full`` tier holds the seven default-build D&C
 groups (section Decisions).
 
@@ -1408,13 +1441,20 @@ Mutant runner
 ~~~~~~~~~~~~~
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to its own
-copy of the tree and runs the row's catching test there, four rows at a
-time by default. The catching test is an entry of ``dv/regress.list``, or a prefix
-that selects every entry named ``<prefix>-<group>`` in turn. A row names
-the one build or group that kills it wherever one does, and that test runs
-in full. A row is killed when its test exits with an error or reports a
-failed check, and the testbench's own cycle watchdog counts. A build error
-is no kill, and neither is the runner's wall-clock time-out (1,800 s).
+copy of the tree and runs the row's catching test there, with half as
+many rows at a time as the run has cores by default. The catching test is
+an entry of ``dv/regress.list``, or a prefix that selects every entry
+named ``<prefix>-<group>`` in turn. A row names the one build or group
+that kills it wherever one does. The name may be followed by make
+variables that narrow the test further, and the runner passes them to
+each command of the test. The ``cmd`` rows name the one case of the
+testbench that kills them (``cmd CMD_CASE='window boundary'``), which
+then runs alone with the same seed and without the extra stream seeds,
+and M19 names the smallest of the three U builder builds
+(``CHAN_BUILDS=small``). A row is killed when its test exits with an
+error or reports a failed check, and the testbench's own cycle watchdog
+counts. A build error is no kill, and neither is the runner's wall-clock
+time-out (1,800 s).
 
 With ``--after-regression`` (as in CI) each row first waits until
 ``dv/regress.py``, running beside it, has finished the row's catching
@@ -1441,7 +1481,9 @@ nothing.
 The runner prints one line per row as soon as the row ends: ``KILLED``,
 ``WAIVED`` (proved equivalent, reason in ``dv/mutants/waivers.txt``),
 ``KNOWN`` (a survivor listed in ``dv/mutants/known_survivors.txt``) or
-``FAIL``, then the row, the line it planted, its test, its time and the outcome. It
+``FAIL``, then the row, the line it planted, its test, its wall-clock and
+CPU time and the outcome. The CPU time is that of every process of the
+row's test (``os.wait4``), and the runner prints the sum over all rows. It
 closes with one ``failed:`` line for each failing row and
 ``N passed, M failed: <ids>``, so the end of a log that was cut short still
 names the failing rows. The output of each test is in
@@ -1605,51 +1647,70 @@ ran side by side, so they saw the same load.
 Time of a CI run
 ~~~~~~~~~~~~~~~~
 
-The last whole run of ``.ci/run`` (fresh clone of commit fe333c3, empty
-HOME, cold compiler cache, the machine to itself) passed in 2,121 s, 35
-minutes. ``make test`` ran 120 entries (88 top-level runs and 32 unit and
-model tests), all passed, and ``make coverage`` passed on every unit and
-all 71 cover points. ``make formal`` passed 13 of 13 tasks, and ``make
-mutants`` killed 30 of its 31 rows with M18 waived.
+The last whole run of ``.ci/run`` was made on a fresh clone of commit
+14f44f9 with an empty HOME and a cold compiler cache, under ``taskset -c
+2-7`` (six cores) while the machine was shared with other jobs (load 25
+to 33 on eight cores), so its wall-clock time is not that of an idle
+machine. It passed in 3,352 s and used 9,896 s of CPU (9,137 s user and
+760 s system, from ``/usr/bin/time``). ``make test`` ran 112 entries
+(80 top-level runs and 32 unit and model tests), ``make coverage``
+passed on every unit (msv_cmd lowest, 98.0 % of lines and 98.1 % of
+branches) and all 71 cover points, ``make formal`` passed 13 of 13
+tasks, and ``make mutants`` killed 30 of its 31 rows with M18 waived. The run on two cores (``taskset -c 0,1``) has not
+been made yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Wall clock
-     - Ended at
-   * - formal
-     - 209 s
-     - 209 s
-   * - elab
-     - 457 s
-     - 457 s
-   * - lint (after elab)
-     - 463 s
-     - 920 s
+     - CPU time before (b183a18)
+     - CPU time of this run
+     - Source of this run's figure
    * - test
-     - 1,463 s
-     - 1,463 s
-   * - coverage (after test)
-     - 1 s
-     - 1,464 s
+     - 8,376 s (``make test`` alone, fpu not run)
+     - 6,869 s
+     - the closing line of ``dv/regress.py``
+   * - of which testbench builds
+     - 3,483 s
+     - 3,147 s
+     - the same
+   * - of which top-level runs
+     - 2,132 s
+     - 1,531 s
+     - the same
    * - mutants
-     - 2,119 s
-     - 2,119 s
+     - not measured
+     - 1,694 s
+     - the closing line of ``run_mutants.py``
+   * - formal
+     - not measured
+     - about 504 s
+     - the sum of SymbiYosys's process times
+   * - elab and lint
+     - not measured
+     - about 827 s
+     - the rest of the total, with pip and the runner's own work
 
-The mutants set the length of the run. The eleven ``cmd`` rows took 61 to
-536 s each, and the last of them ended 655 s after the regression. In the
-run before this one they took up to 1,093 s each, because ``msv_cmd`` was
-inlined into the testbench's class, whose C++ file holds 42 MB, so every
-row compiled that file again. ``dv/cmd/cmd_build.vlt`` now keeps
-``msv_cmd`` and ``msv_regs`` as classes of their own, and a row compiles
-only their files, with the rest taken from the compiler cache that the
-regression filled. That run took 3,003 s with lint one build at a time
-(1,452 s), and lint now runs two builds at a time.
+The figures before come from ``make test`` alone on commit b183a18,
+under the same load, with ccache missing from the machine for its first
+builds (``.ci/run`` installs it). The K_MAX 8 macro build there took 568
+s without the cache against 171 s in this run. No whole run of that
+commit was split by step. The step lines of this run print 0 s of CPU
+for every step, because ``times`` ran in a pipeline there. That is
+fixed, and the next run prints the CPU time of every step.
 
-The top-level testbench builds took 226 s (``k8macro``) to 445 s
-(``m32`` with coverage) each, and the longest single entries were
-``chan-ubuild`` and ``cmd``. The whole run used 12,816 s of CPU (user
-and system, from ``time``), so on a machine of two cores it would need at
-least 107 minutes, close to the two-hour limit. That was not measured.
-The run is still above the half-hour aim.
+The run is 896 s of CPU over the 9,000 s budget, with none of the 600 s
+kept for new tests, so on two cores it would need at least 83 minutes
+and is expected to miss the 90-minute limit once the idle time between
+steps is added. The largest parts left are the six testbench builds (171
+s for ``k8macro``, which shares most objects with K_MAX 8 through the
+cache, to 705 s for ``m32`` with coverage), the ``cmd`` unit test (599
+s) and the eleven ``cmd`` mutant rows (1,025 s, of which Verilator
+itself takes about 35 s a row). Two levers were measured and not taken.
+The M_MAX 64 testbench built at ``-O0`` took 468 s of CPU against 605 s
+at ``-O1``, while a run is several times slower there, so its five runs
+would cost more than the build saves. Recording only the cover points,
+without line coverage, on K_MAX 16 and M_MAX 32 would save the
+instrumented part of their builds and runs, but their line data hold
+points that no other build has (15 of 139 msv_dma lines and 18 of 99
+lines of common and top), so the coverage would measure less.
