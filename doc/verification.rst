@@ -1408,7 +1408,11 @@ The ``full`` tier also holds the other random seeds (24 jobs each), seeds
 input tests on the default build, the error, stall and overrun tests on
 the default build, and the ``drain_*`` shapes on the K_MAX 16 build. In
 ``dv/regress.list`` the ``full`` tier holds the seven default-build D&C
-groups (section Decisions).
+groups (section Decisions) and the K_MAX 16 unit tests of msv_dma,
+msv_hh and msv_back (``dma-k16``, ``hh-k16``, ``back-k16``, 330 s of CPU
+together). CI keeps the same three unit tests on K_MAX 8 and 32 (the
+default build for msv_dma), and the K_MAX 16 build stays in CI through its
+top-level runs.
 
 The ``k4`` build (K_MAX 4, M_MAX 32) runs ``single``, ``random`` with 12
 jobs and ``latency`` in the ``full`` tier only, because it is not shipped.

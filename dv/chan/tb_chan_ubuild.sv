@@ -603,7 +603,7 @@ msv_chbuf u_chbuf (
 
   // Cycle watchdog
   initial begin
-    #50_000_000;
+    #2_000_000;
     $display("FAIL watchdog");
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
