@@ -91,7 +91,7 @@ $(addprefix elab-,$(ELAB_MODULE_BUILDS)): elab-%: FORCE
 	@echo "elab $*: $$(grep -o 'elaborated [0-9]* modules' build/elab/$*.log | tail -1), no latch, loop or bad driver"
 
 # Unsupported build parameters must stop slang, Verilator and Yosys at msv_top's check
-ELAB_REJECT := 12:128 8:48
+ELAB_REJECT := 2:128 12:128 64:128 8:16 8:48 8:256
 ELAB_REJECT_TEXT := is not a supported build
 
 elab-reject: FORCE

@@ -1027,3 +1027,106 @@ the requirements and the interface and pipeline specifications alone
        at zero while their queue is empty (msv_dma_rd, msv_dma_wr).
      - ``make dma-test`` (K_MAX 8) and ``make dma-share`` on the change.
        The gate-level check was not run again here.
+
+Review of the column-first join, the multi-cycle calculator and K_MAX 4
+-----------------------------------------------------------------------
+
+Three changes were reviewed together from the requirements and the
+interface, schedule, pipeline and back-transformation specifications
+alone: every export joins the write port one cycle after its request is
+taken, the schedule calculator takes 14 cycles a head, and the K_MAX 4
+build with its table values and the rejection of unsupported builds.
+The reviewer recomputed the drain bound margins, the decision times and
+the table values and found them consistent, and reported the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Y4
+     - The K_MAX 16 build gives 6,405 cycles at M = 64, K = 16, T = 16,
+       iters = 10, above the requirements' cap of 6,000, and an int16 U
+       export whose columns all cross a 4 KB boundary holds its bank
+       longer than 2,500 cycles there. The text called the build shipped
+       without saying which build the targets bind.
+     - high
+     - The interface specification (Build parameters) now states that the
+       latency and interval targets bind the default build and that the
+       other builds publish their tables without a target, as the
+       architecture planned (R12).
+     - ``make schedule`` (every build's table).
+   * - Y5
+     - Gram latencies differ between builds that differ only in K_MAX,
+       but the build table gave K_MAX as the lane count of msv_hh,
+       msv_back and msv_ubuild only, and GRAM_LANES was not defined.
+     - medium
+     - The build table gives GRAM_LANES = 2 × K_MAX (64 on the default
+       build) and LANES for msv_dc too.
+     - ``make schedule``, ``make chan-test-gram``.
+   * - Y6
+     - The msv_cmd unit test sweeps every M, K and T of the default build
+       through the calculator, and its proof runs at K_MAX 4. A wrong
+       table entry of another build would change only the reservations.
+     - medium
+     - Not changed. A one-off sweep of every M, K and T through the
+       calculator on the K_MAX 8, 16 and M_MAX 32, 64 builds found no
+       difference, and the table is built from the same functions at
+       elaboration for every build. The sweep is not in the suite, and
+       iters is not swept (known issues).
+     - The top-level scoreboard checks every finish against the table on
+       every build it runs.
+   * - Y7
+     - The K_MAX 4 value of ``lat_back`` at K = 1 (27 cycles, sort depth
+       S = 2) is exercised by no listed test, and the back-transformation
+       listing still said "all three K_MAX builds".
+     - low
+     - The listing names the builds of ``make back-test`` and the stage
+       proof at K_MAX 4.
+     - ``back latency`` (``make formal``, unbounded, every K and T of
+       K_MAX 4).
+   * - Y8
+     - The join of an export cannot be seen at the ports, and the text
+       gave no cycle of a lone export's first address. A design that
+       joins a column-first export one cycle late still completes every
+       export of the new unit run on time.
+     - medium
+     - The Exports section gives the first ``axi_awvalid`` of a lone
+       export on an idle port four cycles after its producer's finish,
+       whatever its kind.
+     - Top-level ``column_first`` and ``request_order`` compare the first
+       address of lone exports of each kind. An int16 U export has two
+       bursts or more and was not added.
+   * - Y9
+     - The first-segment list named "a row of the Gram matrix" while the
+       segment list makes the Gram matrix one segment.
+     - low
+     - Reworded to "the Gram matrix".
+     - Text only.
+   * - Y10
+     - "A request is not repeated in the cycle in which it is presented"
+       does not say which cycle stays empty, and the examples show the
+       gap after the taken request.
+     - low
+     - The Exports section now says that a taken request still counts as
+       pending in the cycle in which it is taken, so the next request
+       follows at once only when it comes before the taken one in the
+       order of kinds and banks.
+     - Top-level ``request_order``.
+   * - Y12
+     - ``make elab-reject`` tried K_MAX 12 and M_MAX 48 only, which a
+       check for powers of two would also reject.
+     - low
+     - It now tries K_MAX 2, 12 and 64 and M_MAX 16, 48 and 256, and
+       each tool must exit with an error and print msv_top's message.
+     - ``make elab``.
+   * - Y13
+     - It was not said which CI targets use the K_MAX 4 build.
+     - low
+     - The Build parameters section says that K_MAX 4 is linted and
+       elaborated in CI and its stage proofs run in ``make formal``.
+     - ``make lint``, ``make elab``, ``make formal``.

@@ -110,12 +110,15 @@ together with the lane count.
      - Largest number of antennas M of a job
    * - ``K_MAX``
      - 4, 8, 16, 32
-     - Largest number of layers K of a job, and the number of FP lanes
-       (LANES) of msv_hh, msv_back and msv_ubuild
+     - Largest number of layers K of a job, the number of FP lanes
+       (LANES) of msv_hh, msv_dc, msv_back and msv_ubuild, and half the
+       number of complex MAC lanes of msv_gram (GRAM_LANES = 2 × K_MAX, 64
+       on the default build)
 
 msv_top stops elaboration with a ``$fatal`` for any other value, and
 slang, Verilator and Yosys all stop there (``make elab-reject`` checks
-K_MAX 12 and M_MAX 48). Each tested build has a file list in
+K_MAX 2, 12 and 64 and M_MAX 16, 48 and 256, and that each tool prints the
+message of msv_top). Each tested build has a file list in
 ``rtl/builds``.
 
 .. list-table::
@@ -154,9 +157,17 @@ The shipped builds cover K_MAX 8 to 32 and M_MAX 32 to 128, the tested
 range of the block. They are linted, elaborated and run in
 the ``ci`` tier of the regression. The K_MAX 4 build meets its own schedule
 table and is where the stage latency proofs and the first end-to-end runs
-are made. It is linted and runs in the ``full`` tier only, and it is
-neither synthesized nor measured for coverage. The other combinations of
-the values above elaborate but are not tested.
+are made. It is linted and elaborated in CI like the shipped builds, its
+stage latency proofs run in ``make formal``, and its top-level runs are
+in the ``full`` tier only. It is neither synthesized nor measured for
+coverage. The other combinations of the values above elaborate but are
+not tested.
+
+The latency and interval targets of the requirements bind the default
+build. Every other build publishes its own table in
+``doc/schedule_table.rst`` without a target. Fewer lanes take longer, so
+K_MAX 16 gives 6,405 cycles at M = 64, K = 16, T = 16, iters = 10, where
+the default build gives 5,843.
 
 Clock and reset
 ---------------
@@ -770,12 +781,14 @@ eight exports, one in each of its places, and exports are requested from
 it one at a time. The export is requested two cycles after the producer's
 finish. When a place is free the write port takes the request in that
 cycle, and the export joins the round in the next cycle, whatever its
-first segment (a row of the Gram matrix, Σ, the int16 shifts or a column
-of U or V), because the write port sets up the first segment in the cycle
-in which it takes the request. Requests are presented one a cycle, the
-pending one of the lowest kind first (GRAM, then SIGMA and V, then U),
-except that a request is not repeated in the cycle in which it is
-presented. A presented request stays presented until
+first segment (the Gram matrix, Σ, the int16 shifts or a column of U or
+V), because the write port sets up the first segment in the cycle in
+which it takes the request. Requests are presented one a cycle, the
+pending one of the lowest kind first (GRAM, then SIGMA and V, then U, and
+bank 0 before bank 1 within a kind). A taken request still counts as
+pending in the cycle in which it is taken, so the next request is
+presented in the following cycle only when it comes before the taken one
+in that order, and one cycle later otherwise. A presented request stays presented until
 the write port takes it, so a request that waits for a place holds back
 every later request, whatever its kind. Producers of several kinds that
 finish in one cycle are requested two cycles apart. For finishes one cycle
@@ -783,9 +796,11 @@ apart, the later one is requested two cycles after its own finish when it
 is of a lower kind (U at t, GRAM at t + 1, requests in t + 2 and t + 3),
 and one cycle later otherwise (GRAM at t, U at t + 1, requests in t + 2
 and t + 4). When every request finds a free place, an export joins the
-round at most seven cycles after its producer's finish. For example, a
-lone U export in FP32 and a lone Gram export on an idle port send their
-first address the same number of cycles after their producers' finishes.
+round at most seven cycles after its producer's finish. On an idle port
+with ``axi_awready`` high, the first ``axi_awvalid`` of a lone export
+rises four cycles after its producer's finish, whatever its kind, so a
+lone U export in FP32 and a lone Gram export send their first address
+equally late (top-level tests ``request_order`` and ``column_first``).
 
 With ``axi_awready`` and ``axi_wready`` high, a requester's burst sends
 its last beat at most 98 cycles after the last beat of its previous

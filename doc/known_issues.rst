@@ -142,7 +142,8 @@ Formal proofs
   latency functions at K_MAX 4 (``calc steps``) and compared for every job
   shape of the default build by the msv_cmd unit test. On the K_MAX 8 and
   16 builds it is checked only for the jobs that the top-level tests run,
-  by the calculator's bound checker. Each proof covers one unit under
+  by the calculator's bound checker, and iters is not swept on any build
+  (design review, Y6). Each proof covers one unit under
   assumptions, and the chain from fetch through admission to the job
   table is argued in the verification plan, not proven.
 

@@ -149,7 +149,8 @@ The write-out of V costs T ⌈K/4⌉ cycles at the end of the job because every
 row but row 0 is changed by reflector 0, and the passes cost (K − 1) periods
 before it. On the default build this gives the following values, which
 ``make back-test`` measures on every job of the testbench against
-``lat_back`` on all three K_MAX builds.
+``lat_back`` on the K_MAX 8, 16 and 32 builds. At K_MAX 4 the stage proof
+``back latency`` covers every K and T of the build.
 
 .. list-table::
    :header-rows: 1
