@@ -224,4 +224,6 @@ synth-hier:
 	done; \
 	for unit in $(SYN_HIER_PARENTS); do \
 	  $(MAKE) --no-print-directory synth-abstract UNIT=$$unit ABSTRACTS=1 ABC_AREA=1 || status=1; \
-	done; cat $(SYN_DIR)/hier.txt; exit $$status
+	done; cat $(SYN_DIR)/hier.txt; \
+	python3 syn/hier_summary.py $(SYN_DIR)/hier.txt msv_top $(SYN_HIER_LEAVES) $(SYN_HIER_PARENTS) \
+	  || status=1; exit $$status
