@@ -96,25 +96,27 @@ Not built or not run
 
 Synthesis and layout
 
-* The whole design has not been timed through msv_top. ``make
-  synth-hier`` still needs the abstracts of msv_hh_lane, msv_hh_scalar,
-  msv_back_lane, msv_back_sort, msv_back_store, msv_gram_lane, msv_regs,
-  msv_reflstore and msv_chbuf, then msv_gram, msv_hh, msv_back and
-  msv_dc. The whole default build therefore has no timing figure, and its
-  area and macro count are only a sum of unit figures (about 2,094,748 µm²
-  and 608 macros without the Gram and Σ/V export buffers, the T buffers
-  and the glue logic). The D&C engine was timed at the slow corner only.
-* The fast-corner abstracts of the FP operators, the merge lane and the
-  lane operator set were written with both corners loaded in one run,
-  which gives fast-corner arcs close to slow-corner delays. The rule now
-  writes one corner per run, but those abstracts were not written
-  again, so msv_ubuild's fast-corner figure is pessimistic. A hold figure
-  through an abstract is not a hold sign-off.
-* msv_dma was not synthesized again after the 42-entry write tracker
-  and the reset AXI payloads, so its +1,251.9 ps is of the RTL before
-  them. msv_cmd with the new drain bound meets 3 ns (+637.5 ps at the slow
-  corner, ``make synth-abstract UNIT=msv_cmd ABC_AREA=1``, commit
-  32db3d6).
+* The whole design has not been timed through msv_top. On the RTL of
+  commit b183a18 the operators, the three D&C lane blocks, the blocks of
+  msv_hh, msv_back and msv_gram, msv_regs, msv_reflstore, msv_chbuf and
+  msv_dma have abstracts written one corner per session, and msv_gram,
+  msv_hh and msv_back meet 3 ns over them at both corners. msv_cmd,
+  msv_ubuild, msv_dc_engine and msv_dc still need their abstracts before
+  ``make synth-hier`` reaches msv_top. The whole default build therefore
+  has no timing figure, and its area and macro count are only a sum of
+  unit figures (about 2,096,463 µm² and 608 macros without the Gram and
+  Σ/V export buffers, the T buffers and the glue logic). The D&C engine
+  was timed at the slow corner only.
+* The synchronized reset is not timed into the units at any level, because
+  each block's own run puts a false path on its ``rst_n`` and its abstract
+  has no arc on that pin. Its recovery and removal checks are left to the
+  placed design.
+* msv_ubuild (commit 2144960) was timed over operator abstracts written
+  with both corners loaded in one run, which gives fast-corner arcs close
+  to slow-corner delays, so its fast-corner figure is pessimistic. The
+  operators now have abstracts written one corner per run, but msv_ubuild
+  was not run again. A hold figure through an abstract is not a hold
+  sign-off.
 * ``make pnr`` laid out 6 of the 35 blocks of its table (msv_fp_i2f,
   msv_fp_f2i16, msv_fp_add, msv_fp_mul, msv_fp_div and msv_fp_recip), each
   with every net routed, no router violation and positive setup and hold

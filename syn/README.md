@@ -185,6 +185,12 @@ The lane parameters of msv_gram (ACC_W) and msv_back (Y_DELAY, TAP_W) are the
 module defaults at the default build, so the lanes' abstracts fit their
 instances.
 
+The reset is the one path that no level times. Each block's own run puts a
+false path on its `rst_n` input, so its abstract has no arc on that pin, and
+the release of the synchronized reset from `msv_reset_sync` into the units
+is not timed at msv_top either. Its recovery and removal checks belong to the
+placed design (section Constraints and timing).
+
 ### Flattened runs dropped
 
 The flattened K_MAX 8 design (`make synth-top`) stopped in Yosys twice, after
@@ -202,20 +208,20 @@ were measured with them.
 ## FP32 operators
 
 Measured with `make synth-netlist UNIT=<operator>` and `make synth-abstract
-UNIT=<operator>` (the operator level of `make synth-hier`) on the RTL of
-commit 2144960, speed ABC script, synthesized netlist after the buffering of
-`hier.tcl`. Slack in ps, area in µm² from the Liberty cell areas.
+UNIT=<operator>` (the operator level of `make synth-hier`), speed ABC script,
+synthesized netlist after the buffering of `hier.tcl`. Slack in ps, area in
+µm² from the Liberty cell areas.
 
-| Operator | Latency | Cells | Area | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|
-| `msv_fp_add` | 2 | 2,110 | 237 | 1203.8 | 11.1 | 1993.0 | 20.0 |
-| `msv_fp_mul` | 2 | 4,458 | 538 | 1239.7 | 11.1 | 1997.9 | 20.0 |
-| `msv_fp_cmac` | 6 | 23,871 | 2,855 | 634.6 | 11.1 | 1718.5 | 20.0 |
-| `msv_fp_div` | 8 | 9,573 | 1,230 | 893.3 | 11.1 | 1995.1 | 20.0 |
-| `msv_fp_recip` | 8 | 9,542 | 1,229 | 878.6 | 11.1 | 1994.0 | 20.0 |
-| `msv_fp_sqrt` | 8 | 8,749 | 1,100 | 710.7 | 11.1 | 1911.7 | 20.0 |
-| `msv_fp_i2f` | 2 | 1,312 | 154 | 2082.9 | 11.1 | 2415.5 | 20.0 |
-| `msv_fp_f2i16` | 2 | 616 | 74 | 2096.5 | 11.1 | 2419.5 | 20.0 |
+| Operator | Latency | Cells | Area | WC setup | WC hold | BC setup | BC hold | Target | Commit |
+|---|---|---|---|---|---|---|---|---|---|
+| `msv_fp_add` | 2 | 2,110 | 237 | 1203.8 | 11.1 | 2012.2 | 20.0 | `synth-abstract` | b183a18 |
+| `msv_fp_mul` | 2 | 4,458 | 538 | 1239.7 | 11.1 | 2006.9 | 20.0 | `synth-abstract` | b183a18 |
+| `msv_fp_cmac` | 6 | 23,871 | 2,855 | 634.6 | 11.1 | 1739.8 | 20.0 | `synth-abstract` | b183a18 |
+| `msv_fp_div` | 8 | 9,573 | 1,230 | 893.3 | 11.1 | 2021.0 | 20.0 | `synth-abstract` | b183a18 |
+| `msv_fp_recip` | 8 | 9,542 | 1,229 | 878.6 | 11.1 | 2021.1 | 20.0 | `synth-abstract` | b183a18 |
+| `msv_fp_sqrt` | 8 | 8,749 | 1,100 | 710.7 | 11.1 | 1949.0 | 20.0 | `synth-abstract` | b183a18 |
+| `msv_fp_i2f` | 2 | 1,312 | 154 | 2082.9 | 11.1 | 2417.2 | 20.0 | `synth-abstract` | b183a18 |
+| `msv_fp_f2i16` | 2 | 616 | 74 | 2096.5 | 11.1 | 2421.6 | 20.0 | `synth-abstract` | b183a18 |
 
 Every operator meets 3 ns at both corners. These figures are on the
 synthesized netlist and lie 17 to 281 ps below those of the floorplanned
@@ -224,61 +230,107 @@ also repairs setup timing (`repair_timing -setup`) by sizing and swapping
 cells. The worst path of the complex multiply-add runs from an input port
 into a multiplier, because each operand feeds two multipliers.
 
-## Blocks and units of the default build
+Each corner is timed in a session of its own, as for every abstract. The
+earlier run of commit 2144960 loaded both corners in one session and gave
+the same slow-corner figures, but fast-corner setup figures 2 to 37 ps lower.
+
+## Blocks of the default build
 
 Slack is in ps and area in µm² including macros. WC is the slow corner and BC
 the fast one, and the target is positive setup slack at both corners at
-3,000 ps. Rows of commit 2144960 come from `make synth-netlist` and
-`make synth-abstract` (the block level of `make synth-hier`) on the RTL of
-commit 2144960. The other rows are from `make synth UNIT=<unit>
-SYN_STAGE=synth ABC_AREA=1` on the commit in the last column. The RTL of
-those rows has not changed since. msv_dcvec_lane and msv_hh_store are mapped with
-the speed ABC script, the rest with the area script.
+3,000 ps. Every row comes from `make synth-netlist UNIT=<block>
+ABC_AREA=<0 or 1>` and `make synth-abstract UNIT=<block>` (the block level of
+`make synth-hier`) on the RTL of the commit in the last column.
+msv_dcvec_lane and msv_hh_store are mapped with the speed ABC script, the rest
+with the area script. The cell counts leave out the macros.
 
-| Block or unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Commit |
-|---|---|---|---|---|---|---|---|---|
-| msv_dcsec_lane (32 per engine) | 25,457 | 2,663 | 0 | 1431.2 | 12.6 | 1934.7 | 22.1 | 2144960 |
-| msv_dcvec_lane (32 per engine) | 87,842 | 8,913 | 3 | 1575.2 | 30.6 | 2013.7 | 20.7 | 2144960 |
-| msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1866.7 | 20.0 | 2144960 |
-| msv_cmd | 143,149 | 18,581 | 0 | 637.5 | 12.6 | 1627.8 | 22.1 | 32db3d6 |
-| msv_dma | 64,915 | 9,146 | 0 | 1251.9 | 28.5 | 2004.6 | 27.7 | 2144960 |
-| msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | 2144960 |
-| msv_hh_store | 81,978 | 19,977 | 128 | 1973.8 | -20.0 | 2321.3 | -20.0 | 2144960 |
-| msv_hh_lane (32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1863.6 | 20.0 | 7fc9d0b |
-| msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 11.1 | 1878.8 | 20.0 | 7fc9d0b |
-| msv_back_lane (32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1965.4 | 20.0 | 7fc9d0b |
-| msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2142.3 | 20.0 | 7fc9d0b |
-| msv_back_store | 62,208 | 12,173 | 64 | 2031.0 | -20.0 | 2224.7 | -20.0 | 7fc9d0b |
-| msv_gram_lane (64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2433.3 | 49.6 | 7fc9d0b |
-| msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2142.5 | 26.7 | 7fc9d0b |
-| msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 | 7fc9d0b |
-| msv_chbuf | 74,907 | 58,637 | 32 | 2315.4 | -20.0 | 2490.4 | -20.0 | 7fc9d0b |
-| msv_reflstore | 4,638 | 9,292 | 32 | 2298.4 | -20.0 | 2418.7 | -20.0 | 7fc9d0b |
+| Block | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
+|---|---|---|---|---|---|---|---|---|---|
+| msv_dcsec_lane (32 per engine) | 25,457 | 2,663 | 0 | 1431.2 | 12.6 | 1942.9 | 22.1 | `synth-abstract` | b183a18 |
+| msv_dcvec_lane (32 per engine) | 87,842 | 8,913 | 3 | 1575.2 | 30.6 | 2031.0 | 18.9 | `synth-abstract` | b183a18 |
+| msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 11.1 | 1880.8 | 20.0 | `synth-abstract` | b183a18 |
+| msv_hh_lane (32) | 72,015 | 7,993 | 0 | 954.3 | 11.1 | 1874.9 | 20.0 | `synth-abstract` | b183a18 |
+| msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 11.1 | 1880.9 | 20.0 | `synth-abstract` | b183a18 |
+| msv_hh_store | 81,978 | 19,977 | 128 | 1973.8 | -20.0 | 2321.3 | -20.0 | `synth-abstract` | b183a18 |
+| msv_back_lane (32) | 57,569 | 6,746 | 0 | 1167.8 | 11.1 | 1963.3 | 20.0 | `synth-abstract` | b183a18 |
+| msv_back_sort | 104,053 | 12,233 | 0 | 1558.6 | 11.1 | 2159.1 | 20.0 | `synth-abstract` | b183a18 |
+| msv_back_store | 62,144 | 12,173 | 64 | 2031.0 | -20.0 | 2231.3 | -20.0 | `synth-abstract` | b183a18 |
+| msv_gram_lane (64) | 19,351 | 2,049 | 0 | 1816.7 | 74.5 | 2436.5 | 49.6 | `synth-abstract` | b183a18 |
 
-Every block and unit in the table meets 3 ns at both corners on its own.
-msv_ubuild is timed over the abstracts of its 174 FP operators (`make
-synth-abstract UNIT=msv_ubuild ABSTRACTS=1 ABC_AREA=1`), and its cells and
-area include them. Its worst path runs from the read flag of a V RAM in
-lane 17 into the complex multiply-add of lane 15, a path between two
-operators through the unit's own logic. Its fast-corner figure uses
-operator abstracts written with both corners loaded and is pessimistic
-(section D&C engine). The worst path of msv_dma runs from the export abort
-mask (`cmd_dma_exp_abort_banks`) into the write scheduler's entries.
-The -20 ps hold figures are the input-to-macro paths described above. The
-merge lane grew by 7,200 cells and 630 µm² with the pair select tree
-(section D&C engine).
+Every block meets 3 ns at both corners on its own. The -20 ps hold figures
+are the input-to-macro paths described above. The merge lane grew by 7,200
+cells and 630 µm² with the pair select tree (section D&C engine). The worst
+slow-corner paths of the Householder lane and the back-transform lane run
+from an input port into the first stage of a multiplier, and that of the
+scalar chain lies inside the leading square root.
 
 msv_back_sort is listed on its own because its network has two comparator
 stages per register and was the suspected critical path of msv_back. It
 meets 3 ns with 1,559 ps to spare at the slow corner, so the network keeps
-its register placement and `lat_back` is unchanged. The worst path of
-msv_cmd runs through the schedule calculator, which evaluates the five
-latency functions in one cycle (`u_admit.u_calc.desc_s1` to `lat_s2`), also
-at commit 32db3d6, where the drain bound adds the allowance above 448 once
-per share of five bursts. It has 17,372 cells fewer than at commit afa5bc1
-(160,521), which was not looked into.
+its register placement and `lat_back` is unchanged.
+
+## Units of the default build
+
+The flattened units come from `make synth-netlist UNIT=<unit> ABC_AREA=1`
+and `make synth-abstract UNIT=<unit>`, the units over abstracts from `make
+synth-abstract UNIT=<unit> ABSTRACTS=1 ABC_AREA=1` once the abstracts of
+their blocks and operators were written, one corner per session. The cells
+and area of a unit over abstracts include its blocks. The U export buffer
+stays in the netlist of msv_top. Its row is from `make synth UNIT=msv_xbuf
+SYN_STAGE=synth ABC_AREA=1`, and its cell count includes the macros.
+
+| Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
+|---|---|---|---|---|---|---|---|---|---|
+| msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2147.7 | 26.7 | `synth-abstract` | b183a18 |
+| msv_reflstore | 4,606 | 9,292 | 32 | 2298.4 | -20.0 | 2418.9 | -20.0 | `synth-abstract` | b183a18 |
+| msv_chbuf | 74,875 | 58,637 | 32 | 2315.4 | -20.0 | 2496.6 | -20.0 | `synth-abstract` | b183a18 |
+| msv_dma | 69,393 | 9,621 | 0 | 1257.7 | 28.4 | 2009.2 | 27.7 | `synth-abstract` | b183a18 |
+| msv_cmd | 143,149 | 18,581 | 0 | 637.5 | 12.6 | 1627.8 | 22.1 | `synth-abstract` | 32db3d6 |
+| msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 | `synth` | 7fc9d0b |
+| msv_gram, over abstracts | 1,304,907 | 139,397 | 0 | 2046.1 | 11.1 | 2383.6 | 20.0 | `synth-abstract ABSTRACTS=1` | b183a18 |
+| msv_hh, over abstracts | 2,637,076 | 304,851 | 128 | 554.9 | 41.6 | 1825.4 | 33.1 | `synth-abstract ABSTRACTS=1` | b183a18 |
+| msv_back, over abstracts | 2,489,922 | 297,383 | 64 | 834.8 | 55.0 | 1988.4 | 32.7 | `synth-abstract ABSTRACTS=1` | b183a18 |
+| msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | `synth-abstract ABSTRACTS=1` | 2144960 |
+
+Every unit meets 3 ns at both corners. msv_gram, msv_hh and msv_back were
+timed over abstracts for the first time, with every path between their
+blocks timed at the unit. Their worst paths at both corners:
+
+| Unit | From | Through | To |
+|---|---|---|---|
+| msv_gram | job input `cmd_gram_job[73]` | job decode | job entry register `entries[9]` |
+| msv_hh | job size register `job_k[0]` | job size decode | lane 15's `first_op[0]` (lane 0's at the fast corner), whose abstract needs 1,707 ps of setup |
+| msv_back | job size register `job_k[4]` | job size decode, then lane 25's combinational arc to `out_leaf[55]` (165 ps) | leaf adder 12 of the lane tree (`u_tree.g_level[0].g_node[12].u_add_im`), 1,475 ps of setup |
+
+The msv_gram path is the one the kept-block run found (2,046.1 ps), so
+no path between a Gram lane and the rest is slower. The msv_hh and msv_back
+paths both end in a block whose first stage is a multiplier or an adder, and
+the block's setup value holds most of that stage.
+
+The worst path of msv_dma runs from the export abort mask
+(`cmd_dma_exp_abort_banks`) into the write scheduler's entries at both
+corners, the same path as at commit 2144960 before the write tracker grew to
+42 entries and the AXI payloads were reset. The unit has 4,478 cells more
+than then. The worst path of msv_cmd runs through the schedule calculator,
+which evaluates the five latency functions in one cycle
+(`u_admit.u_calc.desc_s1` to `lat_s2`), also at commit 32db3d6, where the
+drain bound adds the allowance above 448 once per share of five bursts. It
+has 17,372 cells fewer than at commit afa5bc1 (160,521), which was not
+looked into. The worst paths of msv_regs (an APB address into `apb_prdata`) and
+msv_reflstore (the bank of the last read into the read data) end at output
+ports.
+
+msv_ubuild is timed over the abstracts of its 174 FP operators, and its
+worst path runs from the read flag of a V RAM in lane 17 into the complex
+multiply-add of lane 15, a path between two operators through the unit's own
+logic. Its fast-corner figure uses operator abstracts written with both
+corners loaded and is pessimistic (section D&C engine).
 
 ### Units with kept blocks (older commits)
+
+The units over abstracts in the table above replace the figures of this
+section for msv_hh, msv_gram and msv_back. They are kept for the method and
+for the comparison.
 
 A unit whose lanes are too large to flatten is synthesized with `make synth
 UNIT=<unit> KEEP=1 ABC_AREA=1`. The blocks listed in `SYN_KEEP_<unit>` in
@@ -413,9 +465,10 @@ Yosys took about 7 minutes for it with the lanes as black boxes, and each
 timing session about 5 minutes. The figures count the whole engine, lanes
 included, and msv_dc holds two engines.
 
-| Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|---|
-| msv_dc_engine | 5,149,689 | 546,332 | 112 | -346.2 | -20.0 | not run | not run |
+| Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
+|---|---|---|---|---|---|---|---|---|---|
+| msv_dc_engine | 5,149,689 | 546,332 | 112 | -346.2 | -20.0 | not run | not run | `synth-abstract ABSTRACTS=1` | 2144960 |
+| msv_dc | | | | | | | | `synth-abstract ABSTRACTS=1` | not run |
 
 The engine misses 3 ns at the slow corner. The worst path starts at the
 live flag of merge lane 7 (`u_dcvec.g_lane[7].u_lane/lane_live`, 904 ps
@@ -438,25 +491,35 @@ and timing). The fast corner was not run, because the fast-corner abstracts
 of the merge lane and the lane operator set were written in a session with
 both corners loaded, in which `write_timing_model` takes the slow corner's
 internal delays for the fast corner's arcs. The rule now writes each corner
-in a session of its own, and only the solver lane's fast-corner abstract
-has been written that way so far. msv_dc and msv_top were not run over the
-engine's abstract.
+in a session of its own, and the three lane blocks have abstracts written
+that way on the RTL of commit b183a18, but the engine was not run again over
+them. msv_dc and msv_top were not run over the engine's abstract.
 
 ## Whole design
 
-msv_top has not been timed over abstracts yet. At commit 2144960 the operator
-level, the three D&C lane blocks, msv_cmd, msv_dma, msv_ubuild and
-msv_dc_engine were run (tables above), and msv_hh_store has its
-abstract. msv_hh_lane, msv_hh_scalar, msv_back_lane, msv_back_sort,
-msv_back_store, msv_gram_lane, msv_regs, msv_reflstore and msv_chbuf still
-need their abstracts, then
-msv_gram, msv_hh, msv_back and msv_dc, before `make synth-hier` reaches
-msv_top. The whole default build therefore has no timing figure, and its
-area and macro count are not measured as one design. Added from the tables
-above, two engines, msv_hh, msv_gram and msv_back at their kept-block
-areas, the other units and the U export buffer come to 2,094,748 µm² and
-608 macros. The sum leaves out the Gram and S/V export buffers, the T
+msv_top has not been timed over abstracts yet. On the RTL of commit b183a18
+every operator, the three D&C lane blocks, every block of msv_hh, msv_back
+and msv_gram, msv_regs, msv_reflstore, msv_chbuf and msv_dma have abstracts
+written one corner per session, and msv_gram, msv_hh and msv_back were timed
+over them (tables above). msv_cmd, msv_ubuild, msv_dc_engine and msv_dc
+still need theirs before `make synth-hier` reaches msv_top. On the shared
+machine the levels up to msv_back took about two hours, one run at a time.
+
+| Design | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
+|---|---|---|---|---|---|---|---|---|---|
+| msv_top | | | | | | | | `synth-hier` | not run |
+
+The whole default build therefore has no timing figure, and its area and
+macro count are not measured as one design. Added from the tables above,
+two engines of commit 2144960, msv_hh, msv_gram and msv_back over their
+abstracts, the other units and the U export buffer come to 2,096,463 µm²
+and 608 macros. The sum leaves out the Gram and S/V export buffers, the T
 buffers of msv_dc and the glue logic of msv_top and msv_dc.
+
+`make synth-hier` ends with the figure of msv_top at each corner, or with
+`msv_top: not timed`, after a line for every block that has no figure or
+misses 3 ns at a corner (`hier_summary.py`), and fails in both of the
+latter cases.
 
 Every hold figure below msv_top that passes through an abstract is not a
 hold sign-off. An abstract holds one delay per arc, which OpenSTA uses for
