@@ -98,10 +98,10 @@ Synthesis and layout
 
 * The whole design has not been timed through msv_top. On the RTL of
   commit b183a18 the operators, the three D&C lane blocks, the blocks of
-  msv_hh, msv_back and msv_gram, msv_regs, msv_reflstore, msv_chbuf and
-  msv_dma have abstracts written one corner per session, and msv_gram,
-  msv_hh and msv_back meet 3 ns over them at both corners. msv_cmd,
-  msv_ubuild, msv_dc_engine and msv_dc still need their abstracts before
+  msv_hh, msv_back and msv_gram, msv_regs, msv_reflstore, msv_chbuf,
+  msv_dma and msv_cmd have abstracts written one corner per session, and
+  msv_gram, msv_hh, msv_back and msv_ubuild meet 3 ns over them at both
+  corners. msv_dc_engine and msv_dc still need their abstracts before
   ``make synth-hier`` reaches msv_top. The whole default build therefore
   has no timing figure, and its area and macro count are only a sum of
   unit figures (about 2,096,463 µm² and 608 macros without the Gram and
@@ -111,12 +111,8 @@ Synthesis and layout
   each block's own run puts a false path on its ``rst_n`` and its abstract
   has no arc on that pin. Its recovery and removal checks are left to the
   placed design.
-* msv_ubuild (commit 2144960) was timed over operator abstracts written
-  with both corners loaded in one run, which gives fast-corner arcs close
-  to slow-corner delays, so its fast-corner figure is pessimistic. The
-  operators now have abstracts written one corner per run, but msv_ubuild
-  was not run again. A hold figure through an abstract is not a hold
-  sign-off.
+* A hold figure through an abstract is not a hold sign-off, because an
+  abstract holds one delay per arc for setup and hold alike.
 * ``make pnr`` laid out 6 of the 35 blocks of its table (msv_fp_i2f,
   msv_fp_f2i16, msv_fp_add, msv_fp_mul, msv_fp_div and msv_fp_recip), each
   with every net routed, no router violation and positive setup and hold

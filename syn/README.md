@@ -285,12 +285,12 @@ SYN_STAGE=synth ABC_AREA=1`, and its cell count includes the macros.
 | msv_reflstore | 4,606 | 9,292 | 32 | 2298.4 | -20.0 | 2418.9 | -20.0 | `synth-abstract` | b183a18 |
 | msv_chbuf | 74,875 | 58,637 | 32 | 2315.4 | -20.0 | 2496.6 | -20.0 | `synth-abstract` | b183a18 |
 | msv_dma | 69,393 | 9,621 | 0 | 1257.7 | 28.4 | 2009.2 | 27.7 | `synth-abstract` | b183a18 |
-| msv_cmd | 143,149 | 18,581 | 0 | 637.5 | 12.6 | 1627.8 | 22.1 | `synth-abstract` | 32db3d6 |
+| msv_cmd | 143,149 | 18,581 | 0 | 637.5 | 12.6 | 1627.8 | 22.1 | `synth-abstract` | b183a18 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 | `synth` | 7fc9d0b |
 | msv_gram, over abstracts | 1,304,907 | 139,397 | 0 | 2046.1 | 11.1 | 2383.6 | 20.0 | `synth-abstract ABSTRACTS=1` | b183a18 |
 | msv_hh, over abstracts | 2,637,076 | 304,851 | 128 | 554.9 | 41.6 | 1825.4 | 33.1 | `synth-abstract ABSTRACTS=1` | b183a18 |
 | msv_back, over abstracts | 2,489,922 | 297,383 | 64 | 834.8 | 55.0 | 1988.4 | 32.7 | `synth-abstract ABSTRACTS=1` | b183a18 |
-| msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1758.1 | -20.0 | `synth-abstract ABSTRACTS=1` | 2144960 |
+| msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1780.5 | -20.0 | `synth-abstract ABSTRACTS=1` | b183a18 |
 
 Every unit meets 3 ns at both corners. msv_gram, msv_hh and msv_back were
 timed over abstracts for the first time, with every path between their
@@ -313,18 +313,19 @@ corners, the same path as at commit 2144960 before the write tracker grew to
 42 entries and the AXI payloads were reset. The unit has 4,478 cells more
 than then. The worst path of msv_cmd runs through the schedule calculator,
 which evaluates the five latency functions in one cycle
-(`u_admit.u_calc.desc_s1` to `lat_s2`), also at commit 32db3d6, where the
-drain bound adds the allowance above 448 once per share of five bursts. It
-has 17,372 cells fewer than at commit afa5bc1 (160,521), which was not
-looked into. The worst paths of msv_regs (an APB address into `apb_prdata`) and
+(`u_admit.u_calc.desc_s1` to `lat_s2`), where the drain bound adds the
+allowance above 448 once per share of five bursts. Its figures are the same
+as at commit 32db3d6. It has 17,372 cells fewer than at commit afa5bc1
+(160,521), which was not looked into. The worst paths of msv_regs (an APB address into `apb_prdata`) and
 msv_reflstore (the bank of the last read into the read data) end at output
 ports.
 
 msv_ubuild is timed over the abstracts of its 174 FP operators, and its
 worst path runs from the read flag of a V RAM in lane 17 into the complex
 multiply-add of lane 15, a path between two operators through the unit's own
-logic. Its fast-corner figure uses operator abstracts written with both
-corners loaded and is pessimistic (section D&C engine).
+logic. Over operator abstracts written one corner per session its fast-corner
+slack is 22 ps more than over those of commit 2144960, which had both
+corners loaded, and its slow-corner figure is the same.
 
 ### Units with kept blocks (older commits)
 
@@ -499,11 +500,12 @@ them. msv_dc and msv_top were not run over the engine's abstract.
 
 msv_top has not been timed over abstracts yet. On the RTL of commit b183a18
 every operator, the three D&C lane blocks, every block of msv_hh, msv_back
-and msv_gram, msv_regs, msv_reflstore, msv_chbuf and msv_dma have abstracts
-written one corner per session, and msv_gram, msv_hh and msv_back were timed
-over them (tables above). msv_cmd, msv_ubuild, msv_dc_engine and msv_dc
-still need theirs before `make synth-hier` reaches msv_top. On the shared
-machine the levels up to msv_back took about two hours, one run at a time.
+and msv_gram, msv_regs, msv_reflstore, msv_chbuf, msv_dma and msv_cmd have
+abstracts written one corner per session, and msv_gram, msv_hh, msv_back and
+msv_ubuild were timed over them and wrote their own (tables above).
+msv_dc_engine and msv_dc still need theirs before `make synth-hier` reaches msv_top. On the
+shared machine the levels up to msv_ubuild took about two and a half hours,
+one run at a time, and the engine's run was stopped in Yosys.
 
 | Design | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
 |---|---|---|---|---|---|---|---|---|---|
