@@ -72,26 +72,30 @@ Not built or not run
 
 Synthesis and layout
 
-* The whole design has not been timed through msv_top. ``make
-  synth-hier`` still needs the abstracts of msv_hh_lane, msv_hh_scalar,
-  msv_back_lane, msv_back_sort, msv_back_store, msv_gram_lane, msv_regs,
-  msv_reflstore and msv_chbuf, then msv_gram, msv_hh, msv_back and
-  msv_dc. The whole default build therefore has no timing figure, and its
-  area and macro count are only a sum of unit figures (about 2,094,748 µm²
-  and 608 macros without the Gram and Σ/V export buffers, the T buffers
-  and the glue logic).
-* The fast-corner abstracts of the FP operators were written with both
-  corners loaded in one run, which gives fast-corner arcs close to
-  slow-corner delays. The rule now writes one corner per run, but those
-  abstracts were not written again, so msv_ubuild's fast-corner figure is
-  pessimistic. The D&C lane abstracts were written again one corner per
-  run. A hold figure through an abstract is not a hold sign-off.
+* The whole design has not been timed through msv_top. On the RTL of
+  commit b183a18 the operators, the three D&C lane blocks, the blocks of
+  msv_hh, msv_back and msv_gram, msv_regs, msv_reflstore, msv_chbuf,
+  msv_dma and msv_cmd have abstracts written one corner per session, and
+  msv_gram, msv_hh, msv_back and msv_ubuild meet 3 ns over them at both
+  corners. msv_dc_engine and msv_dc still need their abstracts before
+  ``make synth-hier`` reaches msv_top. The whole default build therefore
+  has no timing figure, and its area and macro count are only a sum of
+  unit figures (about 2,096,463 µm² and 608 macros without the Gram and
+  Σ/V export buffers, the T buffers and the glue logic). The D&C engine
+  of the current RTL meets 3 ns over its lane abstracts at both corners
+  (+202.1 ps slow, +1,675.4 ps fast, commit 29d35fd), but msv_dc was not
+  timed over it.
+* The synchronized reset is not timed into the units at any level, because
+  each block's own run puts a false path on its ``rst_n`` and its abstract
+  has no arc on that pin. Its recovery and removal checks are left to the
+  placed design.
+* A hold figure through an abstract is not a hold sign-off, because an
+  abstract holds one delay per arc for setup and hold alike.
 * msv_cmd with the multi-cycle schedule calculator meets 3 ns (+975.1 ps
   at the slow corner, ``make synth UNIT=msv_cmd SYN_STAGE=synth
-  ABC_AREA=1``, commit 61e85b1). msv_dma with the 42-entry write tracker, the reset AXI
-  payloads and the first column set up at the request meets it with
-  +1,246.4 ps (``make synth UNIT=msv_dma SYN_STAGE=synth ABC_AREA=1``,
-  commit 6e2c4a2).
+  ABC_AREA=1``, commit 61e85b1). msv_dma with the first column set up at
+  the request meets it with +1,246.4 ps (``make synth UNIT=msv_dma
+  SYN_STAGE=synth ABC_AREA=1``, commit 6e2c4a2).
 * ``make pnr`` laid out 6 of the 35 blocks of its table (msv_fp_i2f,
   msv_fp_f2i16, msv_fp_add, msv_fp_mul, msv_fp_div and msv_fp_recip), each
   with every net routed, no router violation and positive setup and hold
