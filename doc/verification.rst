@@ -795,9 +795,11 @@ Results
 ~~~~~~~
 
 ``make formal`` runs its twenty-one tasks three at a time (``FORMAL_JOBS``
-sets another number) and gives each one 300 s, except ``gram latency``,
-which gets 540 s because it took between 239 and 326 s in four runs, and
-``dc latency``, which gets 420 s because it took 161 s on a loaded machine
+sets another number) and gives each one 600 s, except ``gram latency``,
+which gets 1,080 s because it took between 239 and 326 s in four runs on
+eight cores and 524 s on two, and ``dc latency``, which gets 840 s
+because it took 161 s on a loaded machine. Every limit is twice the one
+that suited eight cores, because a CI machine may have two
 (``FORMAL_TIMEOUT`` sets one limit for all). A
 time-out, an error, an undecided induction or any status other than PASS
 fails the task, and the runner stops the solvers of a task that times out.
@@ -1143,7 +1145,7 @@ the regression has run its catching test. ``make coverage`` merges the
 coverage data once ``make test`` is done. The number of parallel jobs of
 each step follows the cores that the run may use (``nproc``, which counts
 ``taskset``). Formal runs at normal priority and the other steps at
-``nice 10``, because the formal tasks have wall-clock limits (300 s, 540 s
+``nice 10``, because the formal tasks have wall-clock limits (600 s, 1,080 s
 for the Gram proof) that a machine of two cores shared with the other steps
 would otherwise exceed. Each step prints its wall-clock and CPU time, the
 logs of the background steps follow at the end, and the last line is the
@@ -1408,7 +1410,10 @@ The ``full`` tier also holds the other random seeds (24 jobs each), seeds
 input tests on the default build, the error, stall and overrun tests on
 the default build, and the ``drain_*`` shapes on the K_MAX 16 build. In
 ``dv/regress.list`` the ``full`` tier holds the seven default-build D&C
-groups (section Decisions) and the K_MAX 16 unit tests of msv_dma,
+groups (section Decisions), the calculator sweep of the msv_cmd unit
+test (``cmd-sweep``, every M, K and T of the default build through the
+schedule calculator, about 230 s of CPU because the calculator answers one
+job every 16 cycles), and the K_MAX 16 unit tests of msv_dma,
 msv_hh and msv_back (``dma-k16``, ``hh-k16``, ``back-k16``, 330 s of CPU
 together). CI keeps the same three unit tests on K_MAX 8 and 32 (the
 default build for msv_dma), and the K_MAX 16 build stays in CI through its

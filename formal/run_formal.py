@@ -46,14 +46,14 @@ OPEN = [
 WORKERS = int(os.environ.get("FORMAL_JOBS", "3"))
 TIMEOUT = os.environ.get("FORMAL_TIMEOUT")
 
-# The Gram proof took 239 to 326 s and the D&C proof 161 s, so they get more than the 300 s of
-# the others and start first. The rest take about 400 s of solver time on the third worker,
-# so a run stays within 10 minutes.
-LIMITS = {("stages", "gram", "latency"): 540, ("stages", "dc", "latency"): 420}
+# The Gram proof took 239 to 326 s and the D&C proof 161 s on eight cores, so they get more
+# than the others and start first. On two cores beside the rest of CI the Gram proof took
+# 524 s and "admit admit" 281 s, so every limit is twice the one that suited eight cores.
+LIMITS = {("stages", "gram", "latency"): 1080, ("stages", "dc", "latency"): 840}
 
 
 def limit(job):
-    return int(TIMEOUT) if TIMEOUT else LIMITS.get(job, 300)
+    return int(TIMEOUT) if TIMEOUT else LIMITS.get(job, 600)
 
 
 def sby_sections(path):

@@ -10,8 +10,10 @@ CMD_TB := dv/cmd/cmd_build.vlt dv/cmd/tb_cmd.sv
 CMD_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
   -CFLAGS "-O0" --build-jobs 2 +incdir+dv/cmd --top-module tb_cmd
 
-# A mutant row may name one case of the testbench (CMD_CASE=<name>), which then runs alone
+# A mutant row may name one case of the testbench (CMD_CASE=<name>), which then runs alone, and
+# CMD_SKIP names one case that the whole run leaves out
 CMD_CASE ?=
+CMD_SKIP ?=
 
 # More seeds of the random stream alone, some of them with jobs that miss the lead behind the
 # eight job slots (a few seconds each)
@@ -24,6 +26,7 @@ cmd-test: cmd-header
 	verilator $(CMD_VFLAGS) --Mdir $(CMD_BUILD)/obj_tb $(CMD_RTL) $(CMD_CHK) $(CMD_TB) > $(CMD_BUILD)/build.log 2>&1 \
 	  || (tail -30 $(CMD_BUILD)/build.log; exit 1)
 	$(CMD_BUILD)/obj_tb/Vtb_cmd +verilator+seed+7 +verilator+quiet $(if $(CMD_CASE),"+TEST=$(CMD_CASE)") \
+	  $(if $(CMD_SKIP),"+SKIP=$(CMD_SKIP)") \
 	  > $(CMD_BUILD)/tb.log; status=$$?; grep -E "^(tb_cmd|FAIL|  |[0-9]+ passed, [0-9]+ failed|.*Assertion failed)" $(CMD_BUILD)/tb.log; exit $$status
 	@python3 dv/cmd/check_result.py $(CMD_BUILD)/tb.log
 	@for seed in $(CMD_STREAM_SEEDS); do \

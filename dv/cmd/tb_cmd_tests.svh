@@ -1361,10 +1361,11 @@
 
   // +TEST=<name> runs one test alone
   string only_test = "";
+  string skip_test = "";
   localparam int unsigned CALC_SWEEP_JOBS = 20000;
 
   function automatic bit chosen(input string name);
-    return only_test == "" || only_test == name;
+    return (only_test == "" && name != skip_test) || only_test == name;
   endfunction
 
   task automatic run_one(input string name);
@@ -1376,6 +1377,7 @@
 
   task automatic run_all();
     void'($value$plusargs("TEST=%s", only_test));
+    void'($value$plusargs("SKIP=%s", skip_test));
     if (chosen("registers")) begin
       run_one("registers");
       test_registers();

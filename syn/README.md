@@ -657,7 +657,9 @@ every stage holds eight lanes of its own FP operators.
 ### Results
 
 Figures from `make pnr` (one block with `make pnr UNIT=<unit> [BUILD=k8]`) for
-the RTL of commit 877b083, read by `pnr_report.py`. Slack in ps after routing, on
+the RTL of commit 877b083, and of commit b183a18 for msv_fp_sqrt and
+msv_fp_cmac (the operators' RTL is the same in both), read by
+`pnr_report.py`. Slack in ps after routing, on
 extracted parasitics, area in µm² of the cells and macros, utilization of the
 core.
 
@@ -669,8 +671,8 @@ core.
 | msv_fp_mul | default | 4,393 | 0 | 543 | 40.7 % | +1015.0 | +20.3 | +1901.9 | +20.1 | 0 | 0 | pass |
 | msv_fp_div | default | 9,337 | 0 | 1,253 | 40.9 % | +376.2 | +22.3 | +1834.6 | +14.4 | 0 | 0 | pass |
 | msv_fp_recip | default | 9,234 | 0 | 1,245 | 40.8 % | +424.0 | +27.0 | +1828.5 | +20.3 | 0 | 0 | pass |
-| msv_fp_sqrt | default | | | | | | | | | | | not run |
-| msv_fp_cmac | default | | | | | | | | | | | not run |
+| msv_fp_sqrt | default | 8,442 | 0 | 1,114 | 40.8 % | +466.5 | +38.4 | +1847.6 | +21.8 | 0 | 0 | pass |
+| msv_fp_cmac | default | 23,690 | 0 | 2,913 | 40.9 % | +503.2 | +55.7 | +1652.7 | +27.9 | 0 | 0 | pass |
 | msv_reflstore | default | | | | | | | | | | | not run |
 | msv_regs | default | | | | | | | | | | | not run |
 | msv_xbuf | default | | | | | | | | | | | not run |
@@ -699,7 +701,9 @@ core.
 | msv_hh_store | k8 | | | | | | | | | | | not run |
 | msv_dcvec_lane | k8 | | | | | | | | | | | not run |
 
-Only the blocks with figures were laid out for this table. The others were
+Only the blocks with figures were laid out for this table. msv_fp_sqrt
+and msv_fp_cmac were laid out later, one after the other on two cores
+beside other work, and took about 53 and 103 minutes. The others were
 queued behind them and not started, because the machine was shared with other
 long jobs and detailed routing dominated every run: msv_fp_f2i16 (649 cells)
 took about 15 minutes and msv_fp_recip (9,234 cells) about 80, so the queue
