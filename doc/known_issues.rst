@@ -144,7 +144,8 @@ Formal proofs
   heads is checked by the msv_cmd unit test ``decision time`` only.
 * The schedule calculator's constant table per K is proven against the
   latency functions at K_MAX 4 (``calc steps``) and compared for every job
-  shape of the default build by the msv_cmd unit test. On the K_MAX 8 and
+  shape of the default build by the msv_cmd unit test's calculator sweep,
+  which runs in the ``full`` tier only (``cmd-sweep``). On the K_MAX 8 and
   16 builds it is checked only for the jobs that the top-level tests run,
   by the calculator's bound checker, and iters is not swept on any build
   (design review, Y6). Each proof covers one unit under
