@@ -16,8 +16,8 @@ with open(results_path) as handle:
         figures[fields[0]] = values
 
 status = 0
-for block in blocks:
-    if block == top:
+for block in blocks + ([] if top in blocks else [top]):
+    if block == top and top not in figures:
         continue
     if block not in figures:
         print(f"{block}: no figure")
