@@ -39,15 +39,37 @@ Missed targets
      - 2,121 s (35 minutes) on this machine, the mutants last; 3,003 s
        the run before
      - ``.ci/run``
+   * - Whole design at the 333 MHz clock
+     - no negative setup slack at the slow and fast corners
+     - -2,712.0 ps at the slow corner, +172.9 ps at the fast corner,
+       msv_top over its unit abstracts (commit bfefd18)
+     - ``make synth-abstract UNIT=msv_top ABSTRACTS=1 ABC_AREA=1``
 
-The D&C engine over its lane abstracts now meets 3 ns at both corners on
+msv_top misses 3 ns at the slow corner on 43 endpoints, every one a bit of
+the reflector read data from msv_reflstore into msv_back (synthesis README,
+section Whole design). The worst runs from the clock of msv_reflstore to
+``u_back/refl_back_rd_data[11]`` with no gate of msv_top between, and
+arrives after 4,415.6 ps. Inside msv_back that bit drives 65 pins (32
+lanes and 32 phase multipliers) straight from the input port, 212 fF, and
+the reflector store's abstract extrapolates its output delay from a table
+that ends at 23 fF. The block runs drive their inputs from ideal ports,
+which the buffering never touches, so the missing buffer tree shows up only
+at the parent. No RTL was changed. With ``buffer_ports -inputs`` added by
+hand to a copy of ``hier.tcl`` for msv_back alone, msv_top met 3 ns with
++666.7 ps at the slow corner, and its next worst path (the reflector write
+address out of msv_hh into the 32 macros of msv_reflstore, 160 fF) has the
+same cause. Timing every abstract again with buffered inputs would settle
+it, which takes the whole ``make synth-hier``.
+
+The D&C engine over its lane abstracts meets 3 ns at both corners on
 commit 29d35fd (+202.1 ps at the slow corner and +1,675.4 ps at the fast
-one, ``make synth-abstract UNIT=msv_dc_engine ABSTRACTS=1 ABC_AREA=1``).
-It had missed by 346.2 ps from the live flag of one merge lane, which
-drove all 64 lanes of the engine, and then by 215.5 ps from the rho output
-of one merge lane, which drove all 32 solver lanes (synthesis README,
-section D&C engine). msv_dc and msv_top have not been timed over the
-engine's abstract.
+one, ``make synth-abstract UNIT=msv_dc_engine ABSTRACTS=1 ABC_AREA=1``),
+and msv_dc over two engines meets it with +1,213.5 ps and +1,983.6 ps
+(``make synth-abstract UNIT=msv_dc ABSTRACTS=1 ABC_AREA=1``, commit
+bfefd18). The engine had missed by 346.2 ps from the live flag of one
+merge lane, which drove all 64 lanes of the engine, and then by 215.5 ps
+from the rho output of one merge lane, which drove all 32 solver lanes
+(synthesis README, section D&C engine).
 
 The last whole run of ``.ci/run`` (fresh clone of commit fe333c3, empty
 HOME) passed in 2,121 s with the machine to itself: test 1,463 s, formal
@@ -72,30 +94,23 @@ Not built or not run
 
 Synthesis and layout
 
-* The whole design has not been timed through msv_top. On the RTL of
-  commit b183a18 the operators, the three D&C lane blocks, the blocks of
-  msv_hh, msv_back and msv_gram, msv_regs, msv_reflstore, msv_chbuf,
-  msv_dma and msv_cmd have abstracts written one corner per session, and
-  msv_gram, msv_hh, msv_back and msv_ubuild meet 3 ns over them at both
-  corners. msv_dc_engine and msv_dc still need their abstracts before
-  ``make synth-hier`` reaches msv_top. The whole default build therefore
-  has no timing figure, and its area and macro count are only a sum of
-  unit figures (about 2,096,463 µm² and 608 macros without the Gram and
-  Σ/V export buffers, the T buffers and the glue logic). The D&C engine
-  of the current RTL meets 3 ns over its lane abstracts at both corners
-  (+202.1 ps slow, +1,675.4 ps fast, commit 29d35fd), but msv_dc was not
-  timed over it.
+* msv_top is timed over unit abstracts, not as one netlist. Every
+  abstract carries the unbuffered load of its input ports (the miss
+  above), holds one setup and hold value per input, and was written on
+  the synthesized netlist without wires. The unit abstracts are of commit
+  bfefd18 for msv_cmd, msv_dma, msv_chbuf and msv_dc and of commit
+  b183a18 for the other units, whose RTL of the default build is the same
+  at both commits. The abstracts of the merge lane and the lane operator
+  set are of commit 6600b51, and those of the solver lane and the engine
+  of commit 29d35fd, whose D&C RTL is that of commit bfefd18.
 * The synchronized reset is not timed into the units at any level, because
   each block's own run puts a false path on its ``rst_n`` and its abstract
   has no arc on that pin. Its recovery and removal checks are left to the
-  placed design.
+  placed design. Only flops in the netlist of msv_top itself, such as
+  those of the three export buffers, have their recovery checks timed
+  there (+1,898.9 ps at the slow corner).
 * A hold figure through an abstract is not a hold sign-off, because an
   abstract holds one delay per arc for setup and hold alike.
-* msv_cmd with the multi-cycle schedule calculator meets 3 ns (+975.1 ps
-  at the slow corner, ``make synth UNIT=msv_cmd SYN_STAGE=synth
-  ABC_AREA=1``, commit 61e85b1). msv_dma with the first column set up at
-  the request meets it with +1,246.4 ps (``make synth UNIT=msv_dma
-  SYN_STAGE=synth ABC_AREA=1``, commit 6e2c4a2).
 * ``make pnr`` laid out 6 of the 35 blocks of its table (msv_fp_i2f,
   msv_fp_f2i16, msv_fp_add, msv_fp_mul, msv_fp_div and msv_fp_recip), each
   with every net routed, no router violation and positive setup and hold

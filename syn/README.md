@@ -162,7 +162,10 @@ The abstracts are written with zero input and output delay at the block's
 pins, because the budgets belong to the parent, and after the same
 pre-placement buffering as the block's own figure. The setup and hold value
 of an input is one number, not a table over the input slew, and an output's
-delay depends on its load only. The cell count, area and macro count of a
+delay depends on its load only. A block's run drives its inputs from ideal
+ports, which the buffering leaves alone, so an input pin of the abstract
+carries the whole load that the port drives inside the block, often many
+times the largest load of an output table (section Whole design). The cell count, area and macro count of a
 parent include every child with its own totals (`<block>.txt` beside the
 abstract), so the figure of msv_top is that of the whole design. The cell
 counts are taken before the buffering.
@@ -281,24 +284,28 @@ and area of a unit over abstracts include its blocks. The U export buffer
 stays in the netlist of msv_top. Its row is from `make synth UNIT=msv_xbuf
 SYN_STAGE=synth ABC_AREA=1`, and its cell count includes the macros.
 
+The rows of commit bfefd18 are those of the units whose RTL changed after
+commit b183a18. The other units are synthesized from the same RTL at both
+commits. The U builder tree now accepts four leaves, but that changes only
+its elaboration check, so the msv_ubuild netlist of the default build is
+the same.
+
 | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
 |---|---|---|---|---|---|---|---|---|---|
 | msv_regs | 8,151 | 1,042 | 0 | 1856.5 | 25.5 | 2147.7 | 26.7 | `synth-abstract` | b183a18 |
 | msv_reflstore | 4,606 | 9,292 | 32 | 2298.4 | -20.0 | 2418.9 | -20.0 | `synth-abstract` | b183a18 |
-| msv_chbuf | 74,875 | 58,637 | 32 | 2315.4 | -20.0 | 2496.6 | -20.0 | `synth-abstract` | b183a18 |
-| msv_dma | 69,393 | 9,621 | 0 | 1257.7 | 28.4 | 2009.2 | 27.7 | `synth-abstract` | b183a18 |
-| msv_dma, first column set up at the request | 70,788 | 9,735 | 0 | 1246.4 | 27.8 | 1995.9 | 27.7 | `synth SYN_STAGE=synth` | 6e2c4a2 |
-| msv_cmd | 143,149 | 18,581 | 0 | 637.5 | 12.6 | 1627.8 | 22.1 | `synth-abstract` | b183a18 |
-| msv_cmd, multi-cycle calculator | 129,888 | 16,984 | 0 | 975.1 | 12.6 | 1724.1 | 22.1 | `synth SYN_STAGE=synth` | 61e85b1 |
+| msv_chbuf | 74,685 | 58,600 | 32 | 2315.4 | -20.0 | 2496.6 | -20.0 | `synth-abstract` | bfefd18 |
+| msv_dma | 70,788 | 9,735 | 0 | 1246.4 | 27.8 | 1997.9 | 27.7 | `synth-abstract` | bfefd18 |
+| msv_cmd | 129,888 | 16,984 | 0 | 975.1 | 12.6 | 1754.8 | 22.1 | `synth-abstract` | bfefd18 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 | `synth` | 7fc9d0b |
 | msv_gram, over abstracts | 1,304,907 | 139,397 | 0 | 2046.1 | 11.1 | 2383.6 | 20.0 | `synth-abstract ABSTRACTS=1` | b183a18 |
 | msv_hh, over abstracts | 2,637,076 | 304,851 | 128 | 554.9 | 41.6 | 1825.4 | 33.1 | `synth-abstract ABSTRACTS=1` | b183a18 |
 | msv_back, over abstracts | 2,489,922 | 297,383 | 64 | 834.8 | 55.0 | 1988.4 | 32.7 | `synth-abstract ABSTRACTS=1` | b183a18 |
 | msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 466.1 | -20.0 | 1780.5 | -20.0 | `synth-abstract ABSTRACTS=1` | b183a18 |
 
-Every unit meets 3 ns at both corners. msv_gram, msv_hh and msv_back were
-timed over abstracts for the first time, with every path between their
-blocks timed at the unit. Their worst paths at both corners:
+Every unit meets 3 ns at both corners on its own. msv_gram, msv_hh and
+msv_back are timed over abstracts, with every path between their blocks
+timed at the unit. Their worst paths at both corners:
 
 | Unit | From | Through | To |
 |---|---|---|---|
@@ -312,16 +319,21 @@ paths both end in a block whose first stage is a multiplier or an adder, and
 the block's setup value holds most of that stage.
 
 The worst path of msv_dma runs from the export abort mask
-(`cmd_dma_exp_abort_banks`) into the write scheduler's entries at both
-corners, the same path as at commit 2144960 before the write tracker grew to
-42 entries and the AXI payloads were reset. The unit has 4,478 cells more
-than then. At commit b183a18 the worst path of msv_cmd ran through the schedule
+(`cmd_dma_exp_abort_banks[4]`) into the write scheduler's entries at both
+corners, through 39 gates, as it did at commit b183a18 (1,257.7 ps) before
+a column-first export set up its first column when the request is taken.
+At commit b183a18 the worst path of msv_cmd ran through the schedule
 calculator, which evaluated the five latency functions in one cycle
-(`u_admit.u_calc.desc_s1` to `lat_s2`). At commit 61e85b1 the calculator
-takes 14 cycles a head over a constant table per K (section msv_cmd by
-sub-block), and the worst path of msv_cmd is the timebase passed through
-to the register block (`timebase[33]` to `cmd_regs_stat[34]`), a path
-between two ports that the 300 ps budgets on both ends dominate. The worst paths of msv_regs (an APB address into `apb_prdata`) and
+(`u_admit.u_calc.desc_s1` to `lat_s2`, 637.5 ps at the slow corner, 143,149
+cells). The calculator now takes 14 cycles a head over a constant table per
+K (section msv_cmd by sub-block), and the worst path of msv_cmd is the
+timebase passed through to the register block (`timebase[33]` to
+`cmd_regs_stat[34]`, 40 gates), a path between two ports that the 300 ps
+budgets on both ends dominate. msv_chbuf has 190 cells fewer since the
+slice of a row to K_MAX × 32 bits moved in front of its read data
+registers, although at the default build the slice keeps all 1,024 bits
+of the row. Its worst path runs from the write valid into the write enable of a
+`fakeram7_64x256`. The worst paths of msv_regs (an APB address into `apb_prdata`) and
 msv_reflstore (the bank of the last read into the read data) end at output
 ports.
 
@@ -522,7 +534,7 @@ engine, lanes included, and msv_dc holds two engines.
 | msv_dc_engine | 5,149,689 | 546,332 | 112 | -346.2 | -20.0 | not run | not run | `synth-abstract ABSTRACTS=1` | 2144960 |
 | msv_dc_engine | 5,143,391 | 546,394 | 112 | -215.5 | -20.0 | 1468.7 | -20.0 | `synth-abstract ABSTRACTS=1` | 6600b51 |
 | msv_dc_engine | 5,086,975 | 541,553 | 112 | 202.1 | -20.0 | 1675.4 | -20.0 | `synth-abstract ABSTRACTS=1` | 29d35fd |
-| msv_dc | | | | | | | | `synth-abstract ABSTRACTS=1` | not run |
+| msv_dc | 10,219,346 | 1,089,835 | 224 | 1213.5 | 11.1 | 1983.6 | 20.0 | `synth-abstract ABSTRACTS=1` | bfefd18 |
 
 At commit 2144960 the worst path started at the live flag of merge lane 7
 (`u_dcvec.g_lane[7].u_lane/lane_live`, 904 ps from the clock in the lane's
@@ -558,37 +570,92 @@ of its 32 solver lanes (1,763 cells each).
 
 The worst hold path at both corners runs from the `back_rd_valid` input
 port straight into an output bank macro pin (-20.0 ps, section Constraints
-and timing). msv_dc and msv_top were not run over the engine's abstract.
+and timing).
+
+msv_dc is timed over two instances of that engine abstract (`make
+synth-abstract UNIT=msv_dc ABSTRACTS=1 ABC_AREA=1`, commit bfefd18, whose
+D&C RTL is that of commit 29d35fd). Its own logic, the job dispatch, the
+T buffers and the read select, adds 45,396 cells and 6,729 µm² to the two
+engines. It meets 3 ns with 1,213.5 ps to spare at the slow corner and
+1,983.6 ps at the fast one. The worst path at both corners runs from the
+`hh_dc_start` input through three gates into the `start` pin of engine 0,
+whose abstract needs 1,393 ps of setup there. The worst hold path runs from
+the `back_dc_rd_valid` input into the read valid register of msv_dc.
+Yosys took 15 seconds and each timing session under half a
+minute.
 
 ## Whole design
 
-msv_top has not been timed over abstracts yet. On the RTL of commit b183a18
-every operator, the three D&C lane blocks, every block of msv_hh, msv_back
-and msv_gram, msv_regs, msv_reflstore, msv_chbuf, msv_dma and msv_cmd have
-abstracts written one corner per session, and msv_gram, msv_hh, msv_back and
-msv_ubuild were timed over them and wrote their own (tables above).
-msv_dc_engine and msv_dc still need theirs before `make synth-hier` reaches msv_top. On the
-shared machine the levels up to msv_ubuild took about two and a half hours,
-one run at a time, and the engine's run was stopped in Yosys.
+msv_top of the default build is timed over the abstracts of its ten units
+(`make synth-abstract UNIT=msv_top ABSTRACTS=1 ABC_AREA=1`, the last step of
+`make synth-hier`), on commit bfefd18 with the unit abstracts of the tables
+above. Its own netlist holds the reset synchronizer, the three export
+buffers and the wiring between the units. Every path between two units is
+timed there with the clock-to-output and setup times of their abstracts,
+and every port of msv_top has the maximum delay of 300 ps and the minimum of
+30 ps of the constraints. Yosys took 10 seconds and each timing session
+about 15.
 
 | Design | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
 |---|---|---|---|---|---|---|---|---|---|
-| msv_top | | | | | | | | `synth-hier` | not run |
+| msv_top | 18,041,314 | 2,104,146 | 648 | -2712.0 | 12.6 | 172.9 | 22.1 | `synth-abstract ABSTRACTS=1` | bfefd18 |
 
-The whole default build therefore has no timing figure, and its area and
-macro count are not measured as one design. Added from the tables above,
-two engines of commit 2144960, msv_hh, msv_gram and msv_back over their
-abstracts, the other units and the U export buffer come to 2,096,463 µm²
-and 608 macros. The sum leaves out the Gram and S/V export buffers, the T
-buffers of msv_dc and the glue logic of msv_top and msv_dc.
+The whole design misses 3 ns at the slow corner. 43 endpoints fail there
+(total negative slack -44,241 ps), and every one of them is a bit of the
+reflector read data from msv_reflstore into msv_back. No other path fails,
+and at the fast corner the same path meets 3 ns with 172.9 ps to spare.
+
+| Case | Start | End | WC slack | Logic at msv_top |
+|---|---|---|---|---|
+| Reflector read data | clock of `u_reflstore`, out at `refl_back_rd_data[11]` after 4,415.6 ps | `u_back/refl_back_rd_data[11]`, 1,296.4 ps of setup in the abstract | -2712.0 | none, a wire between the two units |
+
+The delay comes from the load, not from logic. In msv_back each bit of the
+read data goes from the input port straight to its 32 lanes and to the
+operand of the 32 phase multipliers (`g_phase[*].u_mul_re`), 65 pins and
+up to 212 fF. A block's own run drives its inputs from ideal ports, so
+`repair_design` never buffers a net that an input drives, and the abstract
+gives the pin the whole load of that net. The clock-to-output table of the
+msv_reflstore abstract ends at 23 fF, and OpenSTA extrapolates it to
+4.4 ns at 212 fF. The msv_back run itself saw that net with no delay at
+all, so its 300 ps budget hid the missing buffer tree.
+
+We tried the usual remedy on msv_back alone, by hand and outside the make
+targets. A copy of `hier.tcl` with `buffer_ports -inputs` in front of the
+buffering timed the msv_back netlist of the table again, one corner per
+session, and wrote its abstracts with one buffer on each input, which
+`repair_design` then drives into a tree (834.8 ps at the slow corner and
+1,916.5 ps at the fast one on its own). msv_top over that abstract and the
+other nine unchanged met 3 ns with 666.7 ps at the slow corner and
+1,931.4 ps at the fast one. The trial is not a figure of the table, and
+`hier.tcl` is unchanged, because every abstract of the tables would have
+to be written again with buffered inputs. The worst path of the trial has
+the same cause. The write address `hh_refl_wr_addr[2]` leaves msv_hh after
+2,283.3 ps, because in msv_reflstore it drives the address pins of all 32
+macros, 160 fF, with no buffer.
+
+The worst hold path of the table runs from the `timebase[0]` input of msv_top into msv_cmd
+(12.6 ps slow, 22.1 ps fast).
+
+The worst path of each level, at the slow corner, from the runs of the
+tables above:
+
+| Level | Run | Worst path | WC setup |
+|---|---|---|---|
+| Operators | msv_fp_cmac | input `in_b[58]` into a multiplier's first stage, 53 gates | 634.6 |
+| Blocks | msv_hh_scalar | the leading square root, step 2 into step 3, 55 gates | 826.4 |
+| Units | msv_cmd | `timebase[33]` to `cmd_regs_stat[34]`, 40 gates | 975.1 |
+| Units over abstracts | msv_ubuild | read flag of lane 17's V RAM into lane 15's complex multiply-add, 11 gates | 466.1 |
+| Engine | msv_dc_engine | live flag copy of merge lane 30 through solver lane 0's request select into lane 0's operator set | 202.1 |
+| Engine pair | msv_dc | `hh_dc_start` into the `start` pin of engine 0, 3 gates | 1213.5 |
+| Whole design | msv_top | reflector read data into msv_back, no gate | -2712.0 |
 
 `make synth-hier` ends with the figure of msv_top at each corner, or with
-`msv_top: not timed`, after a line for every block that has no figure or
-misses 3 ns at a corner (`hier_summary.py`), and fails in both of the
-latter cases.
+`msv_top: not timed`, after a line for every block, msv_top included,
+that has no figure or misses 3 ns at a corner (`hier_summary.py`), and
+fails in both of the latter cases.
 
-Every hold figure below msv_top that passes through an abstract is not a
-hold sign-off. An abstract holds one delay per arc, which OpenSTA uses for
+Every hold figure that passes through an abstract, those of msv_top
+included, is not a hold sign-off. An abstract holds one delay per arc, which OpenSTA uses for
 setup and hold alike, so a hold check through it is not exact, and the
 macro input pins need the hold repair after clock tree synthesis in any case (section Constraints and
 timing).
