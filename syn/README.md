@@ -332,8 +332,8 @@ timebase passed through to the register block (`timebase[33]` to
 budgets on both ends dominate. msv_chbuf has 190 cells fewer since the
 slice of a row to K_MAX × 32 bits moved in front of its read data
 registers, although at the default build the slice keeps all 1,024 bits
-of the row. Its worst path runs from the write valid into the write enable of a
-`fakeram7_64x256`. The worst paths of msv_regs (an APB address into `apb_prdata`) and
+of the row. Its worst path runs from the write valid into the chip enable (`ce_in`)
+of a `fakeram7_64x256`. The worst paths of msv_regs (an APB address into `apb_prdata`) and
 msv_reflstore (the bank of the last read into the read data) end at output
 ports.
 
@@ -574,8 +574,8 @@ and timing).
 
 msv_dc is timed over two instances of that engine abstract (`make
 synth-abstract UNIT=msv_dc ABSTRACTS=1 ABC_AREA=1`, commit bfefd18, whose
-D&C RTL is that of commit 29d35fd). Its own logic, the job dispatch, the
-T buffers and the read select, adds 45,396 cells and 6,729 µm² to the two
+D&C RTL is that of commit 29d35fd). Its own logic, the two T buffers, the
+hand-off to msv_back and the two-cycle read port, adds 45,396 cells and 6,729 µm² to the two
 engines. It meets 3 ns with 1,213.5 ps to spare at the slow corner and
 1,983.6 ps at the fast one. The worst path at both corners runs from the
 `hh_dc_start` input through three gates into the `start` pin of engine 0,
