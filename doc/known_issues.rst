@@ -111,13 +111,13 @@ Synthesis and layout
   there (+1,898.9 ps at the slow corner).
 * A hold figure through an abstract is not a hold sign-off, because an
   abstract holds one delay per arc for setup and hold alike.
-* ``make pnr`` laid out 6 of the 35 blocks of its table (msv_fp_i2f,
-  msv_fp_f2i16, msv_fp_add, msv_fp_mul, msv_fp_div and msv_fp_recip), each
-  with every net routed, no router violation and positive setup and hold
-  slack at both corners. The other 29, among them every block of
-  msv_cmd, msv_dma, msv_gram, msv_hh, msv_dc, msv_back and msv_ubuild,
-  were not started. The machine was shared with the rest of the work, and
-  a 9,000-cell block took about 80 minutes to route.
+* ``make pnr`` laid out 8 of the 35 blocks of its table (the eight FP
+  operators), each with every net routed, no router violation and positive
+  setup and hold slack at both corners. The other 27, among them every
+  block of msv_cmd, msv_dma, msv_gram, msv_hh, msv_dc, msv_back and
+  msv_ubuild, have not finished. The machine was shared with the rest of
+  the work, and a 24,000-cell block (msv_fp_cmac) took about 100 minutes
+  on two cores.
 * Gate level: the reset check from X passes on 14 unit netlists at K_MAX
   8. msv_dcvec_lane, msv_dc_lane_ops, msv_gram, msv_hh, msv_back and
   msv_ubuild were not checked. Only msv_regs and msv_fp_add have run a
