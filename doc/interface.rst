@@ -260,13 +260,19 @@ header ``sw/msv_regs.h`` gives the same map.
      - RW
      - 8192
      - A head becomes eligible when its release is at most this many
-       cycles ahead
+       cycles ahead, bits 31:0. Every value is legal and reads back as
+       written. The window end is formed with 64 bits on the timebase, so
+       it never wraps. No head is admitted while it is less than
+       PREFETCH_ALLOW + 95 (section Admission)
    * - 0x014
      - PREFETCH_ALLOW
      - RW
      - 1024
-     - Cycles reserved for the channel prefetch before the release, read
-       by each job when its admission check begins
+     - Cycles reserved for the channel prefetch before the release, bits
+       31:0, read by each job when its admission check begins. Every value
+       is legal and reads back as written. It is subtracted from the
+       64-bit release together with the lead margin of section Admission,
+       so the sum never wraps (0xFFFF_FFF0 + 79 is 0x1_0000_003F cycles)
    * - 0x018
      - WRITE_ALLOW
      - RW
@@ -280,7 +286,9 @@ header ``sw/msv_regs.h`` gives the same map.
      - TRUNC_FRAC
      - RW
      - 0
-     - FP32 truncation fraction of σ_max, captured by each job at admission
+     - FP32 truncation fraction of σ_max, read by each job with
+       PREFETCH_ALLOW and WRITE_ALLOW in the cycle after its selection
+       (section Admission)
    * - 0x020
      - IRQ_STATUS
      - W1C
@@ -623,7 +631,7 @@ Selection
   higher-priority head whose release is known, eligible or not, passes the
   admission checks below against the reservations as they stand but would
   fail them as the next job admitted after the candidate. The first
-  admission check (R at least PREFETCH_ALLOW + 32 cycles ahead) is left
+  admission check (R at least PREFETCH_ALLOW + 79 cycles ahead) is left
   out of both sides of this comparison, and a higher-priority head with a
   parameter error is not compared.
 
@@ -652,19 +660,28 @@ Admission
   stage s+1 starts when stage s finishes. The job is admitted only if all
   of these hold, and is otherwise rejected with RELEASE_CONFLICT:
 
-  * R is at least PREFETCH_ALLOW + 32 cycles ahead of the cycle in which
-    the check is made. When admission is idle and no ring refills, a head
-    that was known before it entered the window is selected in the cycle
-    in which the timebase equals R − ADMIT_WINDOW + 1 and checked when it
-    equals R − ADMIT_WINDOW + 16, and a head of a slot
-    that begins with a strobe is checked when the timebase equals
-    SLOT_TIME + 18. A head that is eligible when it lands is checked 18
-    cycles after the last read beat of its descriptor. The two figures of
-    18 include the one-cycle wait for a new head or a newly known release.
-    The smallest ADMIT_WINDOW that admits such a head is therefore
-    PREFETCH_ALLOW + 48, the smallest offset of a current-slot head is
-    PREFETCH_ALLOW + 50, and a head that lands with R less than
-    PREFETCH_ALLOW + 50 cycles after its last read beat is rejected.
+  * R is at least PREFETCH_ALLOW + 79 cycles ahead of the cycle in which
+    the check is made. The decision can come up to 47 cycles after the
+    check (see below), so the margin of 79 leaves every admitted job at
+    least PREFETCH_ALLOW + 32 cycles between its decision and its release.
+    The sum is formed with 64 bits and never wraps. When admission is idle
+    and no ring refills, a head that was known before it entered the
+    window is selected in the cycle in which the timebase equals
+    R − ADMIT_WINDOW + 1 and checked when it equals R − ADMIT_WINDOW + 16,
+    and a head of a slot that begins with a strobe is checked when the
+    timebase equals SLOT_TIME + 18. A head that is eligible when it lands
+    is selected 3 cycles and checked 18 cycles after the last read beat of
+    its descriptor. The figures of 18 include the one-cycle wait for a new
+    head or a newly known release. The smallest ADMIT_WINDOW that admits a
+    head known before it entered the window is therefore
+    PREFETCH_ALLOW + 95, and no head at all is admitted with a smaller
+    window. The smallest offset of a current-slot head is
+    PREFETCH_ALLOW + 97, and a head that lands with R less than
+    PREFETCH_ALLOW + 97 cycles after its last read beat is rejected. For
+    example, with PREFETCH_ALLOW 10 a head that lands behind three
+    compared higher-priority heads needs R ≥ b + 107 (b its last read
+    beat). It is checked at b + 18 and decided at b + 65, 42 cycles before
+    its release.
   * Every stage starts no earlier than the finish of the previous admitted
     job in that stage. For stage 3 this is the previous job on the same
     D&C engine. Engines alternate in admission order.
@@ -678,7 +695,9 @@ Admission
     nor the engine of the next job.
 
   The check begins in the cycle after the selection, and the candidate
-  reads PREFETCH_ALLOW and WRITE_ALLOW in that cycle. A register write
+  reads PREFETCH_ALLOW, WRITE_ALLOW and TRUNC_FRAC in that cycle. A head
+  that never reaches the schedule reads TRUNC_FRAC in the same cycle, and
+  the job keeps the value it read. A register write
   whose access phase is in the selection cycle or earlier is therefore
   used by the candidate, and a later one is not. For a head selected when
   the timebase equals R − ADMIT_WINDOW + 1, the last write it uses is the
@@ -686,19 +705,27 @@ Admission
   computed after the candidate, one head at a time in ring order, with the
   values that the candidate read, so a register write during the check
   changes no part of it. A check that is cancelled and started again reads
-  the registers again.
+  all three registers again.
 
   The schedule of one head takes 14 cycles, so the check of the candidate
   is made in the 15th cycle after its selection. Each higher-priority head
   of the comparison then takes 15 cycles, one to start it and 14 for its
-  schedule, and an admitted candidate is decided two cycles after the last
-  of them. A rejected candidate is decided in the cycle after the schedule
-  that rejects it, its own or that of a higher-priority head. When
-  admission is idle and no ring refills, a head that is eligible when it
-  lands and is admitted is therefore decided 20 + 15 × h cycles after the
-  last read beat of its descriptor, where h is the number of
-  higher-priority heads that it is compared with. With all three compared
-  this is 65 cycles, the longest decision of a head that is not cancelled.
+  schedule. With h such heads, an admitted candidate is decided
+  2 + 15 × h cycles after its check, which is 2 cycles when there is none
+  and 47 cycles with all three. A rejected candidate is decided in the
+  cycle after the schedule that rejects it, which is 1 cycle after its
+  check when its own schedule fails and 1 + 15 × j cycles after its check
+  when the j-th compared head rejects it. A head that never reaches the
+  schedule is decided in the second cycle after its selection. These are
+  a head with a parameter error (PARAM_ERROR), which is selected like any
+  other head, and a head of a past slot (RELEASE_CONFLICT), which is
+  selected ahead of any release order. When admission is idle and no
+  ring refills, a head that is eligible when it lands and is admitted is
+  therefore decided 20 + 15 × h cycles after the last read beat of its
+  descriptor, 65 cycles after it with all three higher-priority heads
+  compared. This is the longest decision of a head that is not cancelled.
+  A head that lands with a parameter error while it is eligible is
+  decided 5 cycles after its last read beat.
   The decision takes the head out of its head register, and a ring that
   can fetch then requests its next descriptor in the second cycle after
   the decision, unless another ring fetches first.
