@@ -40,6 +40,7 @@ module msv_cmd_admit
   msv_desc_t cand_desc_q;
   logic [CYCLE_W-1:0] cand_release_q;
   logic cand_known_q;
+  msv_fp32_t cand_trunc_frac_q;
   logic [RINGS-1:0] higher_q;
   logic [RINGS-1:0] higher_seen_q;
   msv_outcome_e outcome_q;
@@ -339,12 +340,13 @@ module msv_cmd_admit
     end
   end
 
-  // Candidate data and the schedule it was checked with
+  // Candidate data, TRUNC_FRAC read with the allowances, and the schedule it was checked with
   always_ff @(posedge clk) begin
     if ((state_q == ADMIT_IDLE) && sel_valid_q) begin
       cand_desc_q <= fetch_admit_head[sel_ring_q].desc;
       cand_release_q <= fetch_admit_head[sel_ring_q].release_time;
       cand_known_q <= fetch_admit_head[sel_ring_q].known;
+      cand_trunc_frac_q <= regs_cmd_cfg.trunc_frac;
     end
     if ((state_q == ADMIT_CALC_CAND) && calc_out_valid) begin
       cand_sched_q <= calc_sched;
@@ -394,7 +396,7 @@ module msv_cmd_admit
     admit_jobs_decision.gram_end = cand_sched_q.gram_end;
     admit_jobs_decision.sv_end = cand_sched_q.sv_end;
     admit_jobs_decision.u_end = cand_sched_q.u_end;
-    admit_jobs_decision.trunc_frac = regs_cmd_cfg.trunc_frac;
+    admit_jobs_decision.trunc_frac = cand_trunc_frac_q;
   end
 
 endmodule

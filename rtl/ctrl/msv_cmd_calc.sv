@@ -21,7 +21,9 @@ module msv_cmd_calc
     output msv_sched_t               calc_admit_sched
 );
 
-  localparam int unsigned LEAD_MARGIN = 32;
+  // The check may be followed by three higher heads of 15 cycles and the commit, 47 cycles
+  // in all, and the release must still lie 32 cycles past PREFETCH_ALLOW at the decision
+  localparam int unsigned LEAD_MARGIN = 79;
   localparam int unsigned FACTOR_W = 8;
   localparam int unsigned COEFF_W = 32;
   localparam int unsigned PRODUCT_W = FACTOR_W + COEFF_W;
