@@ -80,11 +80,11 @@ module msv_cmd_calc_chk
   ))))
   else $error("%m: schedule off the table for M=%0d K=%0d T=%0d iters=%0d", d.m, d.k, d.t, d.iters);
 
-  // Prefetch by R - PREFETCH_ALLOW, and the lead 32 cycles before that
+  // Prefetch by R - PREFETCH_ALLOW, and the lead 79 cycles before that
   a_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
     calc_admit_valid |-> (s.prefetch_limit == release_q - CYCLE_W'(prefetch_allow_q))
-      && (s.lead_limit == s.prefetch_limit - CYCLE_W'(32)))
+      && (s.lead_limit == s.prefetch_limit - CYCLE_W'(79)))
   else $error("%m: prefetch or lead limit off for R=%0d", release_q);
 
 endmodule

@@ -66,7 +66,8 @@ module msv_cmd_chk
   localparam logic [1:0] HEAD_EMPTY = 2'd0;
   localparam logic [2:0] ADMIT_IDLE = 3'd0;
   localparam logic [2:0] ADMIT_CALC_CAND = 3'd1;
-  localparam int unsigned LEAD_MARGIN = 32;
+  localparam int unsigned LEAD_MARGIN = 79;
+  localparam int unsigned DECISION_LEAD = 32;
   localparam int unsigned ORDER_W = $clog2(ORDER_DEPTH) + 1;
 
   // Handshakes hold their payload until accepted
@@ -392,6 +393,11 @@ module msv_cmd_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) admitted |-> cycle_ge(
       cand_sched.stage1_start, check_time_q + CYCLE_W'(check_prefetch_q) + CYCLE_W'(LEAD_MARGIN)
+  ));
+
+  // The prefetch allowance and 32 cycles still lie ahead of the release at the decision
+  assert property (@(posedge clk) disable iff (!rst_n) admitted |-> cycle_ge(
+      cand_sched.stage1_start, time_now + CYCLE_W'(check_prefetch_q) + CYCLE_W'(DECISION_LEAD)
   ));
 
 endmodule
