@@ -25,6 +25,9 @@ module msv_cmd_admit_formal
   // check (interface specification, Admission)
   localparam int unsigned CALC_CYCLES = 14;
   localparam int unsigned HEAD_CYCLES = 15;
+  // Lead of the first check beyond PREFETCH_ALLOW, and what is left of it at the decision
+  localparam int unsigned LEAD_MARGIN = 79;
+  localparam int unsigned DECISION_LEAD = 32;
 
   logic rst_n;
   logic init_q = 1'b1;
@@ -210,8 +213,12 @@ module msv_cmd_admit_formal
             && cycle_ge(s.stage3_start, v.engine_free[v.seq[0]])
             && cycle_ge(s.stage4_start, v.stage4_free) && cycle_ge(s.stage5_start, v.stage5_free));
       end
-      // The release leaves room for the prefetch, counted from the candidate's check
-      if (admitted) assert (cycle_ge(s.stage1_start, check_time_q + CYCLE_W'(prefetch_allow_q) + CYCLE_W'(32)));
+      // The release leaves room for the prefetch, counted from the candidate's check and
+      // from the decision
+      if (admitted) begin
+        assert (cycle_ge(s.stage1_start, check_time_q + CYCLE_W'(prefetch_allow_q) + CYCLE_W'(LEAD_MARGIN)));
+        assert (cycle_ge(s.stage1_start, time_now + CYCLE_W'(prefetch_allow_q) + CYCLE_W'(DECISION_LEAD)));
+      end
       // One schedule at a time, and a computed candidate is decided on time
       if (u_admit.calc_valid && !u_admit.calc_flush) assert (u_admit.u_calc.step_q == '0);
       if (admit_jobs_valid && computed_q) assert (decision_on_time);

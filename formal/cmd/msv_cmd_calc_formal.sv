@@ -20,7 +20,7 @@ module msv_cmd_calc_formal
 
   // Cycles from a request to its schedule (interface specification, Admission)
   localparam int unsigned CALC_CYCLES = 14;
-  localparam int unsigned LEAD_MARGIN = 32;
+  localparam int unsigned LEAD_MARGIN = 79;
   // Step numbers of msv_cmd_calc, whose enum cannot be named across the hierarchy. Step s runs
   // in the s-th cycle after the request.
   localparam int unsigned STEP_GRAM = 1;
