@@ -740,11 +740,13 @@ module tb_cmd;
   `include "tb_cmd_tests.svh"
   `include "tb_cmd_admit_tests.svh"
   `include "tb_cmd_review_tests.svh"
+  `include "tb_cmd_decision_tests.svh"
 
   initial begin
     $display("tb_cmd: start");
     run_all();
     run_review();
+    run_decision();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -393,7 +393,7 @@
       rd(R_SLOT_COUNT, count);
       d[0].slot_rel = 1'b1;
       d[0].slot_id = 8'(count + 1);
-      d[0].release_time = longint'(ref_prefetch_allow) + 32 + LEAD_CHECK_DELAY + longint'(delta);
+      d[0].release_time = longint'(ref_prefetch_allow) + LEAD_MARGIN + LEAD_CHECK_DELAY + longint'(delta);
       post(0, d[0]);
       wait_cycles(100);
       strobe(count);
@@ -466,7 +466,7 @@
       string name;
       name = $sformatf("window %0d", delta);
       run_one(name);
-      window = longint'(ref_prefetch_allow) + 32 + WINDOW_CHECK_DELAY + longint'(delta);
+      window = longint'(ref_prefetch_allow) + LEAD_MARGIN + WINDOW_CHECK_DELAY + longint'(delta);
       wr(R_ADMIT_WINDOW, 32'(window));
       ring_setup(0);
       d = shaped_job(580, 4, 1, 1, 1, 4'hf);
@@ -499,7 +499,7 @@
     rd(R_SLOT_COUNT, count);
     candidate.slot_rel = 1'b1;
     candidate.slot_id = 8'(count + 1);
-    candidate.release_time = longint'(ref_prefetch_allow) + 32 + LEAD_CHECK_DELAY;
+    candidate.release_time = longint'(ref_prefetch_allow) + LEAD_MARGIN + LEAD_CHECK_DELAY;
     head.slot_rel = 1'b1;
     head.slot_id = 8'(count + 1);
     head.release_time = candidate.release_time + 2;
@@ -675,7 +675,7 @@
     e.gram_end = e.stage2_start + CYCLE_W'(spec_drain(desc_bursts(d, EXPORT_GRAM), write_allow));
     e.sv_end = e.stage5_start + CYCLE_W'(spec_drain(desc_bursts(d, EXPORT_SV), write_allow));
     e.u_end = e.stage5_finish + CYCLE_W'(spec_drain(desc_bursts(d, EXPORT_U), write_allow));
-    e.lead_limit = r - CYCLE_W'(prefetch_allow) - CYCLE_W'(32);
+    e.lead_limit = r - CYCLE_W'(prefetch_allow) - CYCLE_W'(LEAD_MARGIN);
     e.prefetch_limit = r - CYCLE_W'(prefetch_allow);
     e.granules = 3'((m + GRANULE_ROWS - 1) / GRANULE_ROWS);
     e.want_gram = d.out_mask[OUT_GRAM];

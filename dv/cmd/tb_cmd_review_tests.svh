@@ -10,7 +10,6 @@
   // R - ADMIT_WINDOW + 16, a head that lands 18 cycles after its last read beat
   localparam longint unsigned REVIEW_WINDOW_CHECK = 16;
   localparam longint unsigned REVIEW_LAND_CHECK = 18;
-  localparam longint unsigned REVIEW_LEAD = 32;
   // msv_dma_rd registers the descriptor response, so it reaches msv_cmd one cycle after the
   // last read beat at the AXI port
   localparam longint unsigned REVIEW_DESC_RSP_DELAY = 1;
@@ -332,7 +331,7 @@
   endtask
 
   // A CRING_TAIL write that lets ring 1 fetch, around the selection of a ring 0 head at its
-  // lead limit (ADMIT_WINDOW = PREFETCH_ALLOW + 48). The head enters the window at e and is
+  // lead limit (ADMIT_WINDOW = PREFETCH_ALLOW + 95). The head enters the window at e and is
   // checked at e + 16. A write at e - 1 makes ring 1 refill from e, which holds the selection
   // past the lead, and a write at e + 16 comes after the selection. Between the two the outcome
   // turns once, at the selection cycle, because a write in the selection cycle lets the
@@ -347,7 +346,7 @@
     string name;
     name = $sformatf("tail at selection %0d", offset);
     run_one(name);
-    window = longint'(ref_prefetch_allow) + REVIEW_LEAD + REVIEW_WINDOW_CHECK;
+    window = longint'(ref_prefetch_allow) + LEAD_MARGIN + REVIEW_WINDOW_CHECK;
     wr(R_ADMIT_WINDOW, 32'(window));
     ring_setup(0);
     ring_setup(1);
@@ -400,7 +399,7 @@
     string name;
     name = $sformatf("record at selection %0d", offset);
     run_one(name);
-    window = longint'(ref_prefetch_allow) + REVIEW_LEAD + REVIEW_WINDOW_CHECK;
+    window = longint'(ref_prefetch_allow) + LEAD_MARGIN + REVIEW_WINDOW_CHECK;
     wr(R_ADMIT_WINDOW, 32'(window));
     ring_setup(0);
     ring_setup(1);
@@ -482,7 +481,7 @@
   endtask
 
   // A head that is eligible when it lands is checked 18 cycles after its last read beat, so
-  // R = beat + PREFETCH_ALLOW + 50 is admitted and one cycle less is not. The beat is one
+  // R = beat + PREFETCH_ALLOW + 97 is admitted and one cycle less is not. The beat is one
   // cycle before the response lands at msv_cmd.
   task automatic test_landed_lead(input int delta);
     job_desc_t d;
@@ -495,7 +494,7 @@
     landing = timebase + 200;
     d = review_job(760, 4, 1, 1, 4'hf);
     d.release_time = longint'(landing - REVIEW_DESC_RSP_DELAY + longint'(ref_prefetch_allow) +
-                              REVIEW_LEAD + REVIEW_LAND_CHECK) + longint'(delta);
+                              LEAD_MARGIN + REVIEW_LAND_CHECK) + longint'(delta);
     desc_latency = 1 << 20;
     post(0, d);
     wait (desc_q.size() == 1);
@@ -862,7 +861,7 @@
     p_finish = p.release_time + total_lat(p);
     allow = h.release_time - p_finish + 500;
     check(h.release_time - p_finish >= longint'(ref_prefetch_allow) &&
-          c.release_time >= entry + REVIEW_WINDOW_CHECK + allow + REVIEW_LEAD, $sformatf(
+          c.release_time >= entry + REVIEW_WINDOW_CHECK + allow + LEAD_MARGIN, $sformatf(
           "%s: H fits after C with %0d and not with %0d, and C keeps its lead", name,
           ref_prefetch_allow, allow));
     post(0, p);

@@ -9,6 +9,8 @@
   int ref_seq;
   int unsigned ref_prefetch_allow = 1024;
   int unsigned ref_write_allow = 256;
+  // Lead of the first admission check beyond PREFETCH_ALLOW (Admission)
+  localparam longint unsigned LEAD_MARGIN = 79;
 
   task automatic ref_reset();
     foreach (ref_stage_free[i]) ref_stage_free[i] = 0;
@@ -760,7 +762,7 @@
 
   // Random single-ring stream against the reference admission model. The model counts the
   // eight job slots too: a descriptor is fetched only once the job eight places earlier has
-  // its record response, and its check must leave PREFETCH_ALLOW + 32 cycles of lead. The
+  // its record response, and its check must leave PREFETCH_ALLOW + 79 cycles of lead. The
   // check cycle is known only within bounds, so a release that would fall between them is
   // moved past the upper bound, and a job checked too late for any cycle in the bounds must
   // be rejected.
@@ -816,7 +818,7 @@
       check_hi.push_back(fetch_hi + FETCH_TO_CHECK_MAX);
 
       // Lead of the interface specification, Admission
-      lead = longint'(ref_prefetch_allow) + 32;
+      lead = longint'(ref_prefetch_allow) + LEAD_MARGIN;
       if (r < check_lo[i] + lead) begin
         ok = 0;
         lead_rejects++;
