@@ -163,7 +163,7 @@ class msv_tb_env;
 
   // Lead that covers the fetch, the admission and the prefetch allowance
   function longint unsigned earliest_lead();
-    return prefetch_allow + 32 + 600;
+    return prefetch_allow + 79 + 600;
   endfunction
 
   task wait_records(longint unsigned cycle_limit);

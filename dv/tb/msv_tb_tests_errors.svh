@@ -699,8 +699,9 @@ endclass
 class msv_tb_test_read_interleave extends msv_tb_test;
   localparam int R_VALID_PERCENT = 35;
   // ADMIT_WINDOW - PREFETCH_ALLOW, the longest wait of a prefetch for its granules after the
-  // head is taken
-  localparam int PREFETCH_LAG = 60;
+  // head is taken. The smallest window that admits a head known before it enters the window is
+  // PREFETCH_ALLOW + 95 (interface specification, Admission), and 12 cycles are kept beyond it.
+  localparam int PREFETCH_LAG = 107;
   int job_count = 24;
   int minimum = 8;
 
