@@ -816,6 +816,11 @@ the stop. The changed Admission and Exports sections were reviewed from
 the requirements and the interface and pipeline specifications alone
 (X1 to X10). The first rows are the faults that the change fixes.
 
+Once the schedule calculator took 14 cycles a head, the Admission section
+with its new check and decision cycles was reviewed again from the
+requirements and the specification alone. Its findings are the rows from
+Y1 on.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 40 8 30 17
@@ -1027,3 +1032,91 @@ the requirements and the interface and pipeline specifications alone
        at zero while their queue is empty (msv_dma_rd, msv_dma_wr).
      - ``make dma-test`` (K_MAX 8) and ``make dma-share`` on the change.
        The gate-level check was not run again here.
+   * - Y1
+     - PREFETCH_ALLOW 10, rings 0 to 2 each holding a head about 5,000
+       cycles ahead that passes both sides of the comparison, and a ring 3
+       head that lands with R = b + 60 (b its last read beat), the smallest
+       lead the text allowed. It is checked at b + 18 with
+       PREFETCH_ALLOW + 32 cycles to go, so it passes, but it is decided at
+       b + 65, five cycles after its release, for which no outcome is
+       given. Any PREFETCH_ALLOW from 0 to 14 does this, and a larger one
+       loses up to 15 cycles of its prefetch.
+     - high
+     - The first check asks for PREFETCH_ALLOW + 79 cycles of lead
+       (msv_cmd_calc). The decision comes at most 47 cycles after the
+       check, so PREFETCH_ALLOW + 32 cycles are left at the decision. We
+       took one fixed margin rather than one that grows with the compared
+       heads, so the calculator needs no head count and each derived limit
+       stays one figure. The smallest ADMIT_WINDOW is now
+       PREFETCH_ALLOW + 95, and the smallest current-slot offset and
+       landing lead PREFETCH_ALLOW + 97.
+     - Checker assertion in msv_cmd_chk and the ``admit admit`` proof: an
+       admitted job's release lies at least PREFETCH_ALLOW + 32 cycles
+       after its decision. msv_cmd unit test ``landed lead behind three
+       heads``, PREFETCH_ALLOW 0 to 15 with R at b + PREFETCH_ALLOW + 50
+       and + 96 (rejected) and + 97 (admitted). The lead, window, landed
+       lead and random stream tests take the new figure. The top-level
+       test ``read_interleave`` had ADMIT_WINDOW = PREFETCH_ALLOW + 60 and
+       now uses + 107, and the top-level testbench places its earliest
+       releases PREFETCH_ALLOW + 79 + 600 cycles ahead. On the old RTL the
+       new case fails: a lead of PREFETCH_ALLOW + 50 is admitted and its
+       record never comes, and + 96 is admitted. With the new checkers the
+       old RTL stops at the first admission with less than
+       PREFETCH_ALLOW + 79 cycles at its check. A copy of the new RTL with
+       the old margin of 32 fails the decision assertion of ``admit
+       admit`` alone, at step 18. On the new RTL ``make cmd-test``,
+       ``make cmd-formal`` and the K_MAX 8 top-level runs ``single``,
+       ``rings``, ``slot_release``, ``s1_conflict``, ``release_busy``,
+       ``late_input``, ``random`` and ``read_interleave`` pass.
+   * - Y2
+     - TRUNC_FRAC was captured "at admission", which names no cycle of the
+       62 between selection and decision. The RTL took the value of the
+       decision cycle.
+     - medium
+     - TRUNC_FRAC is read with PREFETCH_ALLOW and WRITE_ALLOW in the cycle
+       after the selection, again by a cancelled check, and in the same
+       cycle by a head that never reaches the schedule (msv_cmd_admit).
+     - msv_cmd unit test ``trunc frac at selection``: a window head
+       selected at e + 1 and a TRUNC_FRAC write at e, e + 1, e + 2, e + 3,
+       e + 17 and e + 18, checked at the start of stage 1. The old RTL
+       takes the writes at e + 2, e + 3 and e + 17. A cancelled check and
+       the heads without a schedule are not simulated.
+   * - Y3
+     - The decision cycle was not given for a head with a parameter error
+       or of a past slot, "two cycles after the last of them" had no
+       referent without compared heads, and the 65 cycles had no
+       reference cycle.
+     - medium
+     - Text, matching msv_cmd_admit. An admitted candidate is decided
+       2 + 15 × h cycles after its check, a rejected one 1 or 1 + 15 × j
+       cycles after it, and a head that never reaches the schedule in the
+       second cycle after its selection. The 65 cycles count from the
+       last read beat.
+     - msv_cmd unit test ``decision time, parameter error``: a head with
+       K = 0 that lands while eligible behind three compared heads is
+       decided at b + 5, and its ring asks for the next descriptor at
+       b + 7. It passes on the old RTL too, because the text now
+       describes what msv_cmd_admit did. The decision of a past-slot head
+       is not measured.
+   * - Y11
+     - The widths of ADMIT_WINDOW and PREFETCH_ALLOW and of their sums
+       were not given, so PREFETCH_ALLOW 0xFFFF_FFF0 plus 32 could be
+       read as wrapping to 16.
+     - medium
+     - Both are bits 31:0, every value is legal, and the window end and
+       the lead limits are formed with 64 bits, as msv_cmd_fetch and
+       msv_cmd_calc already did. No head is admitted while ADMIT_WINDOW is
+       less than PREFETCH_ALLOW + 95.
+     - msv_cmd unit test ``top allowance``, ADMIT_WINDOW 0xFFFF_FFFF: a
+       window head is admitted with PREFETCH_ALLOW 0xFFFF_FFA0 (seen by
+       its prefetch) and rejected with 0xFFFF_FFA1 and 0xFFFF_FFF0. The
+       old RTL admits 0xFFFF_FFA1, because of its margin of 32, and
+       rejects 0xFFFF_FFF0, because it already formed the sum with 64
+       bits.
+   * - Y14
+     - "The smallest ADMIT_WINDOW that admits such a head" followed the
+       sentence on heads that are eligible when they land, but meant heads
+       known before they enter the window.
+     - low
+     - The sentence names the head known before it entered the window.
+     - Text.

@@ -137,7 +137,10 @@ Formal proofs
   with at most one higher-priority head, where the specification gives it
   for up to three) and ``fetch bmc`` at depth 16 (not a descriptor waiting
   for a returned job slot). The decision time with two and three compared
-  heads is checked by the msv_cmd unit test ``decision time`` only.
+  heads is checked by the msv_cmd unit test ``decision time`` only, and
+  the lead of PREFETCH_ALLOW + 32 cycles that an admitted job keeps at
+  its decision by the checker in the unit test ``landed lead behind
+  three heads`` and the top-level runs.
 * The schedule calculator's constant table per K is proven against the
   latency functions at K_MAX 4 (``calc steps``) and compared for every job
   shape of the default build by the msv_cmd unit test. On the K_MAX 8 and

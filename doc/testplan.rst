@@ -319,7 +319,7 @@ and ``latency``, in tier ``full``.
        descriptors after 16 cycles up to 60 cycles more than the time that
        the R channel takes for M_MAX/4 rows at K_MAX/2. PREFETCH_ALLOW is
        200 cycles more than twice that time for M_MAX/2 rows at K_MAX (at
-       least 1,024) and ADMIT_WINDOW is PREFETCH_ALLOW + 60, so the next
+       least 1,024) and ADMIT_WINDOW is PREFETCH_ALLOW + 107, so the next
        descriptor is read
        while the rows of the job just taken are. The test reports the
        number of read beats that came between two beats of another burst,

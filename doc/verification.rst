@@ -576,7 +576,7 @@ because its guard is never true.
        request, one request at a time, with stage 1 at the release, every
        further stage and the stage 5 finish one schedule-table latency
        after the previous one, and the prefetch and lead limits at
-       PREFETCH_ALLOW and PREFETCH_ALLOW + 32 cycles before the release
+       PREFETCH_ALLOW and PREFETCH_ALLOW + 79 cycles before the release
      - unbounded, 8-induction, with ``calc steps`` assumed
    * - ``gram latency``
      - With the datapath out of the cone of the assertion, msv_gram hands
@@ -611,7 +611,8 @@ because its guard is never true.
      - Only a head that is there is taken, an admitted job has its
        parameters in range, no stage or D&C engine is given a job before
        the previous one there has finished, the release lies at least
-       PREFETCH_ALLOW + 32 cycles after the cycle of the candidate's check,
+       PREFETCH_ALLOW + 79 cycles after the cycle of the candidate's check
+       and PREFETCH_ALLOW + 32 cycles after the decision,
        the calculator gets one request at a time, and a computed candidate
        is decided in the cycle that the specification gives for the higher
        heads it was compared with
@@ -995,7 +996,7 @@ every simulation.
        flushed, and no request comes while a schedule is being computed.
        Stage 1 starts at the release, every further stage and the finish
        one table latency after the previous one, and the prefetch and lead
-       limits lie PREFETCH_ALLOW and PREFETCH_ALLOW + 32 cycles before the
+       limits lie PREFETCH_ALLOW and PREFETCH_ALLOW + 79 cycles before the
        release.
    * - ``rtl/chan/msv_gram_latency_chk.sv``
      - msv_gram
@@ -1042,8 +1043,9 @@ The checker ``rtl/ctrl/msv_cmd_chk.sv`` holds:
 * an admitted job has its parameters in range, its stages start one
   schedule-table latency apart from its release on the internal counter,
   each stage and its D&C engine start no earlier than their reservations,
-  and its release lies at least PREFETCH_ALLOW + 32 cycles after its
-  check, with the PREFETCH_ALLOW that the check read
+  and its release lies at least PREFETCH_ALLOW + 79 cycles after its
+  check and PREFETCH_ALLOW + 32 cycles after its decision, with the
+  PREFETCH_ALLOW that the check read
 * each compute stage takes a job only when free and hands it on exactly
   at its latency
 
