@@ -111,11 +111,14 @@ Synthesis and layout
   there (+1,898.9 ps at the slow corner).
 * A hold figure through an abstract is not a hold sign-off, because an
   abstract holds one delay per arc for setup and hold alike.
-* ``make pnr`` laid out 8 of the 35 blocks of its table (the eight FP
-  operators), each with every net routed, no router violation and positive
-  setup and hold slack at both corners. The other 27, among them every
-  block of msv_cmd, msv_dma, msv_gram, msv_hh, msv_dc, msv_back and
-  msv_ubuild, have not finished. The machine was shared with the rest of
+* ``make pnr`` laid out 9 of the 35 blocks of its table (the eight FP
+  operators and msv_regs), each with every net routed, no router violation
+  and positive setup and hold slack at both corners. msv_xbuf stopped in
+  clock tree synthesis on its first attempt, because hold repair reached
+  its buffer limit with the write data pins of its macros, which input
+  ports drive directly, still 633.8 ps short (synthesis README, section
+  Results). The other 25, among them every block of msv_cmd, msv_dma,
+  msv_gram, msv_hh, msv_dc, msv_back and msv_ubuild, have not finished. The machine was shared with the rest of
   the work, and a 24,000-cell block (msv_fp_cmac) took about 100 minutes
   on two cores.
 * Gate level: the reset check from X passes on 14 unit netlists at K_MAX

@@ -724,8 +724,8 @@ every stage holds eight lanes of its own FP operators.
 ### Results
 
 Figures from `make pnr` (one block with `make pnr UNIT=<unit> [BUILD=k8]`) for
-the RTL of commit 877b083, and of commit b183a18 for msv_fp_sqrt and
-msv_fp_cmac (the operators' RTL is the same in both), read by
+the RTL of commit 877b083, and of commit b183a18 for msv_fp_sqrt,
+msv_fp_cmac and msv_regs (the operators' RTL is the same in both), read by
 `pnr_report.py`. Slack in ps after routing, on
 extracted parasitics, area in µm² of the cells and macros, utilization of the
 core.
@@ -741,8 +741,8 @@ core.
 | msv_fp_sqrt | default | 8,442 | 0 | 1,114 | 40.8 % | +466.5 | +38.4 | +1847.6 | +21.8 | 0 | 0 | pass |
 | msv_fp_cmac | default | 23,690 | 0 | 2,913 | 40.9 % | +503.2 | +55.7 | +1652.7 | +27.9 | 0 | 0 | pass |
 | msv_reflstore | default | | | | | | | | | | | not run |
-| msv_regs | default | | | | | | | | | | | not run |
-| msv_xbuf | default | | | | | | | | | | | not run |
+| msv_regs | default | 10,122 | 0 | 1,186 | 49.1 % | +1418.9 | +38.8 | +1924.6 | +20.2 | 0 | 0 | pass |
+| msv_xbuf | default | | 64 | | | | | | | | | fail, stopped in clock tree synthesis |
 | msv_dma_pfq | default | | | | | | | | | | | not run |
 | msv_dma_wsched | default | | | | | | | | | | | not run |
 | msv_dma_rd | default | | | | | | | | | | | not run |
@@ -768,9 +768,17 @@ core.
 | msv_hh_store | k8 | | | | | | | | | | | not run |
 | msv_dcvec_lane | k8 | | | | | | | | | | | not run |
 
-Only the blocks with figures were laid out for this table. msv_fp_sqrt
-and msv_fp_cmac were laid out later, one after the other on two cores
-beside other work, and took about 53 and 103 minutes. The others were
+Only the blocks with figures were laid out for this table. msv_fp_sqrt,
+msv_fp_cmac and msv_regs were laid out later (commit b183a18), one after
+the other on two cores beside other work, and took about 53, 103 and 18
+minutes. msv_xbuf stopped in clock tree synthesis (`RSZ-0060`, the most
+buffers that hold repair may insert): after the clock tree, the write data
+pins of its 64 macros, which its input ports drive through no flop, still
+missed hold by 633.8 ps after 4,783 hold buffers. The
+clock reaches the macro pins through the tree while the input delays stay
+at the SDC's minimum, so the block as constrained needs a flop on the write
+data or a larger minimum input delay with its reason. This was its first
+attempt. The others were
 queued behind them and not started, because the machine was shared with other
 long jobs and detailed routing dominated every run: msv_fp_f2i16 (649 cells)
 took about 15 minutes and msv_fp_recip (9,234 cells) about 80, so the queue
