@@ -239,8 +239,13 @@ def main():
                     for name, command, after in read_list(os.path.join(ROOT, "dv", "regress.list"), args.tier)]
     if not args.quick:
         tb_runs = read_tb_list(os.path.join(ROOT, "dv", "tb", "regression.list"), args.tier, args.build)
-        for build in sorted(set(after for _, _, after in tb_runs)):
-            entries.append((build, "make -s tb-build BUILD=%s" % build[len("tb-build-"):], None, True))
+        builds = sorted(set(after for _, _, after in tb_runs))
+        for build in builds:
+            # A macro build shares most of its objects with its base build through the
+            # compiler cache, so it starts once that build is done
+            base = build[:-len("macro")] if build.endswith("macro") else None
+            entries.append((build, "make -s tb-build BUILD=%s" % build[len("tb-build-"):],
+                            base if base in builds else None, True))
         entries += [(name, command, after, False) for name, command, after in tb_runs]
     if args.only:
         entries = [entry for entry in entries if entry[3] or re.search(args.only, entry[0])]
