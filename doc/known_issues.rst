@@ -35,9 +35,10 @@ Missed targets
      - Best figure
      - Measured by
    * - CI time
-     - about 30 minutes, well under 45
-     - 2,121 s (35 minutes) on this machine, the mutants last; 3,003 s
-       the run before
+     - about 30 minutes on eight cores, under 90 minutes on two (about
+       9,000 s of CPU)
+     - 1,979 s (33 minutes) on eight cores with 10,660 s of CPU (commit
+       51c6408); two cores not measured
      - ``.ci/run``
    * - Whole design at the 333 MHz clock
      - no negative setup slack at the slow and fast corners
@@ -71,13 +72,17 @@ merge lane, which drove all 64 lanes of the engine, and then by 215.5 ps
 from the rho output of one merge lane, which drove all 32 solver lanes
 (synthesis README, section D&C engine).
 
-The last whole run of ``.ci/run`` (fresh clone of commit fe333c3, empty
-HOME) passed in 2,121 s with the machine to itself: test 1,463 s, formal
-209 s, elab 457 s and lint 463 s beside it, coverage 1 s after it, and the
-mutants 2,119 s (verification plan, section Time of a CI run). The
-mutants end last, because the eleven ``cmd`` rows take 61 to 536 s each.
-The run used 12,816 s of CPU, so a CI machine of two cores would need at
-least 107 minutes, close to the two-hour limit. That was not measured.
+The last whole run of ``.ci/run`` (fresh clone of commit 51c6408, empty
+HOME, cold compiler cache, eight cores with the machine to itself) passed
+in 1,979 s and used 10,660 s of CPU, 1,660 s over the budget that two
+cores need (verification plan, section Time of a CI run). A run on two
+cores (``taskset -c 0,1``) of an earlier commit was stopped after 50
+minutes, when the disk filled up under it and a second run beside it, so
+the two-core wall-clock time has not been measured. Going by the CPU
+time it would take at least 89 minutes there. The K_MAX 8 macro
+testbench now waits for the K_MAX 8 build and takes its objects from the
+compiler cache (611 s of CPU in that run, 171 s in one where the cache
+held them), which the run above did not have yet.
 
 The latency cap is met. The schedule gives 5,843 cycles at M=64, K=16,
 T=16, iters=10 (cap 6,000) and 10,810 at M=K=T=32 (cap 12,000), and the

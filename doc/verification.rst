@@ -1862,69 +1862,57 @@ Time of a CI run
 ~~~~~~~~~~~~~~~~
 
 The last whole run of ``.ci/run`` was made on a fresh clone of commit
-14f44f9 with an empty HOME and a cold compiler cache, under ``taskset -c
-2-7`` (six cores) while the machine was shared with other jobs (load 25
-to 33 on eight cores), so its wall-clock time is not that of an idle
-machine. It passed in 3,352 s and used 9,896 s of CPU (9,137 s user and
-760 s system, from ``/usr/bin/time``). ``make test`` ran 112 entries
-(80 top-level runs and 32 unit and model tests), ``make coverage``
-passed on every unit (msv_cmd lowest, 98.0 % of lines and 98.1 % of
-branches) and all 71 cover points, ``make formal`` passed 13 of 13
-tasks, and ``make mutants`` killed 30 of its 31 rows with M18 waived. The run on two cores (``taskset -c 0,1``) has not
-been made yet.
+51c6408 with an empty HOME and a cold compiler cache, on all eight cores
+of this machine with nothing else running. It passed in 1,979 s and used
+10,660 s of CPU (9,752 s user and 909 s system, from ``/usr/bin/time``).
+``make test`` ran 112 entries (83 top-level runs and 29 unit and model
+tests), ``make coverage`` passed on every unit (msv_cmd lowest, 95.6 % of
+lines and 97.1 % of branches) and all 73 cover points, ``make formal``
+passed 21 of 21 tasks, and ``make mutants`` killed 29 of its 30 rows with
+M18 waived. The largest memory of one process was 4.9 GB, and the run
+wrote about 20 GB into ``build/``.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - CPU time before (b183a18)
-     - CPU time of this run
-     - Source of this run's figure
-   * - test
-     - 8,376 s (``make test`` alone, fpu not run)
-     - 6,869 s
-     - the closing line of ``dv/regress.py``
-   * - of which testbench builds
-     - 3,483 s
-     - 3,147 s
-     - the same
-   * - of which top-level runs
-     - 2,132 s
-     - 1,531 s
-     - the same
-   * - mutants
-     - not measured
-     - 1,694 s
-     - the closing line of ``run_mutants.py``
+     - Wall clock
+     - CPU time
    * - formal
-     - not measured
-     - about 504 s
-     - the sum of SymbiYosys's process times
-   * - elab and lint
-     - not measured
-     - about 827 s
-     - the rest of the total, with pip and the runner's own work
+     - 289 s
+     - 583 s
+   * - elab
+     - 333 s
+     - 292 s
+   * - lint (after elab)
+     - 296 s
+     - 539 s
+   * - test
+     - 1,657 s
+     - 7,581 s (4,086 s in builds, 3,494 s in tests)
+   * - coverage (after test)
+     - 1 s
+     - 2 s
+   * - mutants
+     - 1,979 s
+     - 1,662 s
 
-The figures before come from ``make test`` alone on commit b183a18,
-under the same load, with ccache missing from the machine for its first
-builds (``.ci/run`` installs it). The K_MAX 8 macro build there took 568
-s without the cache against 171 s in this run. No whole run of that
-commit was split by step. The step lines of this run print 0 s of CPU
-for every step, because ``times`` ran in a pipeline there. That is
-fixed, and the next run prints the CPU time of every step.
+The six top-level testbench builds took 586 s (M_MAX 64) to 828 s (M_MAX
+32 with coverage) of CPU each, the ``cmd`` unit test 603 s and the eleven
+``cmd`` mutant rows about 70 s each. The K_MAX 8 macro build took 611 s
+there because it started beside the K_MAX 8 build and found none of its
+objects in the compiler cache. It now waits for that build, and took 171
+s of CPU in an earlier run where the cache held them.
 
-The run is 896 s of CPU over the 9,000 s budget, with none of the 600 s
-kept for new tests, so on two cores it would need at least 83 minutes
-and is expected to miss the 90-minute limit once the idle time between
-steps is added. The largest parts left are the six testbench builds (171
-s for ``k8macro``, which shares most objects with K_MAX 8 through the
-cache, to 705 s for ``m32`` with coverage), the ``cmd`` unit test (599
-s) and the eleven ``cmd`` mutant rows (1,025 s, of which Verilator
-itself takes about 35 s a row). Two levers were measured and not taken.
-The M_MAX 64 testbench built at ``-O0`` took 468 s of CPU against 605 s
-at ``-O1``, while a run is several times slower there, so its five runs
-would cost more than the build saves. Recording only the cover points,
-without line coverage, on K_MAX 16 and M_MAX 32 would save the
-instrumented part of their builds and runs, but their line data hold
-points that no other build has (15 of 139 msv_dma lines and 18 of 99
-lines of common and top), so the coverage would measure less.
+The budget for a CI machine of two cores is about 9,000 s of CPU, and this
+run is 1,660 s over it, so on two cores it needs at least 89 minutes
+against the limit of 90. A run under ``taskset -c 0,1`` of commit f1d3685
+was stopped after 50 minutes, when the disk filled up under it and a
+second run beside it, so the two-core wall clock has not been measured.
+By then formal had passed in 759 s (598 s of CPU, the Gram proof 524 s
+against its limit of 540 s then, 1,080 s now), elab had taken 3,397 s at
+``nice 10`` and 26 mutant rows 1,350 s of CPU. The earlier run of commit
+14f44f9 on six cores beside other work passed in 3,352 s with 9,896 s of
+CPU. Since b183a18, whose run on eight cores took 3,430 s and 21,456 s of
+CPU, the mutant rows went from the rows' 8,459 s of wall clock to 1,662 s
+of CPU, and ``make test`` from 13,038 s to 7,581 s.

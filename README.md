@@ -85,7 +85,7 @@ LAPACK-backed `svd` and `eigh`, so SciPy is not needed.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on every tested build, Verible format check of `rtl/` |
-| `make elab` | slang and Yosys: no latch, loop, undriven or multiply driven net (K_MAX 4, 8 and 16 flattened, K_MAX 32 builds module by module), and `make elab-reject`, which checks that K_MAX 12 and M_MAX 48 stop slang, Verilator and Yosys |
+| `make elab` | slang and Yosys: no latch, loop, undriven or multiply driven net (K_MAX 4, 8 and 16 flattened, K_MAX 32 builds module by module), and `make elab-reject`, which checks that K_MAX 2, 12 and 64 and M_MAX 16, 48 and 256 stop slang, Verilator and Yosys |
 | `make test` | unit tests, model tests and the `ci` tier of the top-level regression |
 | `make test-full` | both tiers of the unit and top-level lists |
 | `make coverage` | merges the coverage data of the instrumented runs of `make test COVERAGE=1` and checks 90% of lines and branches per unit and every test-plan cover point |
@@ -139,15 +139,16 @@ K_MAX 8 build with the RAM macro models, against the C reference model,
 with every bound checker, random memory latency, backpressure, errors,
 resets and timebase jumps, four-ring streams, more jobs than job slots,
 stopped exports and drain allowances above 448. In the last run of
-`.ci/run` (fresh clone, empty HOME, 2,121 s on this machine with eight
-cores, over the half-hour aim) all 120 entries of `make test` passed: 29
-top-level runs on the default build, 32 on K_MAX 8, 4 on its macro
-variant, 11 on K_MAX 16, 6 each on M_MAX 32 and M_MAX 64, and 32 unit and
-model tests. `make coverage` found every unit at 94% of its lines and
-branches or more (msv_cmd lowest, 95.9% of lines and 94.9% of branches)
-and every cover point of the test plan hit. `make formal` passed 13 of 13
-tasks, and `make mutants` killed 30 of the 31 deliberate test bugs, the
-last waived as equivalent.
+`.ci/run` (fresh clone of commit 51c6408, empty HOME, 1,979 s on this
+machine with eight cores and 10,660 s of CPU) all 112 entries of `make
+test` passed: 11 top-level runs on the default build, 49 on K_MAX 8, 4 on
+its macro variant, 9 on K_MAX 16, 5 each on M_MAX 32 and M_MAX 64, and 29
+unit and model tests. `make coverage` found every unit at 95% of its lines
+and branches or more (msv_cmd lowest, 95.6% of lines) and all 73 cover
+points of the test plan hit. `make formal` passed 21 of 21 tasks, and
+`make mutants` killed 29 of its 30 deliberate test bugs, the last waived
+as equivalent. A CI machine of two cores has not been measured, and the
+CPU time is above the budget that two cores need (known issues).
 
 The known issues, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
