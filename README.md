@@ -56,7 +56,7 @@ dominant columns.
 | `doc/` | specification (`interface.rst`, `pipeline.rst`, `numerics.rst`, `schedule.rst`, the stage listings `ops_*.rst`), design review, test plan, verification, known issues |
 | `syn/` | ASAP7 synthesis and timing flow, per unit or whole |
 | `sw/` | C register header |
-| `formal/` | SymbiYosys proofs of msv_cmd and of the five stage sequencers, at K_MAX = 4 |
+| `formal/` | SymbiYosys proofs of msv_cmd and of the msv_gram, msv_hh, msv_dc and msv_back sequencers at K_MAX = 4 (the msv_ubuild proof is still undecided) |
 
 ## Running
 
