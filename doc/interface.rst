@@ -182,10 +182,12 @@ record.
 The reset is released through a two-flop synchronizer, so the block leaves
 reset two cycles after ``rst_n`` rises. While the internal reset is
 asserted, ``apb_pready`` is low and every AXI VALID and READY output is
-low. An APB access that starts in the first cycle after ``rst_n`` rises
-therefore waits until the block is out of reset and then completes
-normally. No port accepts a transfer while the logic behind it is in
-reset.
+low. The ready outputs are registered and rise one cycle after the
+internal reset ends. With ``rst_n`` rising in cycle c, ``apb_pready``,
+``axi_rready`` and ``axi_bready`` are first high in cycle c + 3. An APB
+access that starts in the first cycle after ``rst_n`` rises therefore
+waits for ``apb_pready`` and then completes normally. No port accepts a
+transfer while the logic behind it is in reset.
 
 After reset every ring is disabled, every register holds the reset value
 in the register table, and no job is admitted or in flight.
@@ -194,11 +196,11 @@ APB4 slave
 ----------
 
 Every access completes in its access phase with ``apb_pready`` high (no
-wait states), except while the internal reset is asserted. Reads of
-reserved bits return zero and writes to them are ignored. An access to an
-address outside the map below completes with ``apb_pslverr`` high, reads
-zero and changes nothing. A write to a read-only register is ignored
-without an error.
+wait states), except that an access after reset waits for ``apb_pready``
+to rise (section Clock and reset). Reads of reserved bits return zero and
+writes to them are ignored. An access to an address outside the map below
+completes with ``apb_pslverr`` high, reads zero and changes nothing. A
+write to a read-only register is ignored without an error.
 
 AXI4 master
 -----------
@@ -240,7 +242,10 @@ Registers
 
 The register map has a global block at 0x000 and four ring blocks at
 0x100, 0x140, 0x180 and 0x1C0 (ring r at ``0x100 + 0x40 × r``). The C
-header ``sw/msv_regs.h`` gives the same map.
+header ``sw/msv_regs.h`` gives the same map. The access codes are RO
+(read-only), RW (read and write), W1C (writing 1 clears the bit) and WC
+(a write of any value clears the register, and a read leaves it as it
+is).
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -314,7 +319,8 @@ header ``sw/msv_regs.h`` gives the same map.
      - TIMEBASE_LO
      - RO
      - 
-     - Timebase bits 31:0. The read latches bits 63:32 for TIMEBASE_HI
+     - Timebase bits 31:0 in the access phase of the read. The read
+       latches bits 63:32 of the same cycle for TIMEBASE_HI
    * - 0x02C
      - TIMEBASE_HI
      - RO
@@ -358,33 +364,32 @@ header ``sw/msv_regs.h`` gives the same map.
        cycle.
    * - 0x060
      - CNT_JOBS
-     - RC
+     - WC
      - 0
      - Jobs that started and retired
    * - 0x064
      - CNT_DEADLINE_MISS
-     - RC
+     - WC
      - 0
      - Records with DEADLINE_MISS
    * - 0x068
      - CNT_RELEASE_CONFLICT
-     - RC
+     - WC
      - 0
      - Records with RELEASE_CONFLICT or LATE_INPUT
    * - 0x06C
      - CNT_DEFLATIONS
-     - RC
+     - WC
      - 0
      - Sum of the deflation counts of the jobs that ran
    * - 0x070
      - CNT_TRUNCATIONS
-     - RC
+     - WC
      - 0
      - Sum over the jobs that ran of T minus the kept rank
 
-RC counters are 32 bits, wrap at 2^32 and are cleared by a write of any
-value. An event in the same cycle as the clear is counted after the clear,
-so no event is lost.
+The counters are 32 bits and wrap at 2^32. An event in the same cycle as
+the clearing write is counted after the clear, so no event is lost.
 
 .. list-table:: Ring registers (offset from the ring block)
    :header-rows: 1
@@ -418,7 +423,7 @@ so no event is lost.
      - CRING_BASE_LO, HI
      - RW
      - 0
-     - Completion ring base, 64-byte aligned
+     - Completion ring base, 64-byte aligned (bits 5:0 read zero)
    * - 0x1C
      - CRING_SIZE
      - RW
@@ -630,15 +635,18 @@ A job is fetched, selected, admitted, prefetched, released and retired.
 Selection
   A head is eligible once its release is known and lies at most
   ADMIT_WINDOW cycles ahead of the timebase. An absolute release is known
-  at once. A slot-relative release is known when the slot it names has
-  begun: with ``d = (slot_id − SLOT_COUNT) mod 256``, the slot is the
+  when its head lands, in the second cycle after the last read beat of
+  the descriptor. A slot-relative release is known when the slot it names
+  has begun: with ``d = (slot_id − SLOT_COUNT) mod 256``, the slot is the
   current one when d = 0 (release = SLOT_TIME + offset), a future one when
   1 ≤ d ≤ 127 (the head waits), and a past one when d ≥ 128 (the job is
   rejected with RELEASE_CONFLICT). d is evaluated only until the release
   is known. Once fixed, the release stands even when it lies beyond the
-  next strobe. Among the eligible heads the one with
-  the earliest release is the candidate, ties going to the lower ring
-  number. The candidate is rejected with RELEASE_CONFLICT if a
+  next strobe. A head that waits for its slot has its release known in
+  the second cycle after the strobe of that slot, and a head that lands in
+  its current slot in the cycle after it lands. Among the eligible heads
+  the one with the earliest release is the candidate, ties going to the
+  lower ring number. The candidate is rejected with RELEASE_CONFLICT if a
   higher-priority head whose release is known, eligible or not, passes the
   admission checks below against the reservations as they stand but would
   fail them as the next job admitted after the candidate. The first
@@ -658,11 +666,17 @@ Selection
   and the waiting job is then checked against it. Firmware that relies on
   release order across rings keeps at most eight jobs without a record,
   and in every ring at most CRING_SIZE − 1 unread records and jobs
-  without a record together. A head of higher priority than the candidate
-  whose release becomes known while the candidate is being checked
-  cancels the check, up to and including its last cycle. Selection then
-  starts again after the one-cycle wait, so the new head can become the
-  candidate. Any other head that arrives then waits for the next
+  without a record together. A head of higher priority than the candidate,
+  without a parameter error, whose release becomes known in any cycle
+  from the second cycle after the selection up to and including the
+  decision cycle cancels the check. A head known in the cycle after the
+  selection is compared instead. For example, an admitted candidate with
+  no compared head is decided in the 17th cycle after its selection. A
+  higher-priority head that waits for its slot therefore cancels that
+  check when the strobe comes in the selection cycle or in one of the 15
+  cycles after it, and not when the strobe comes in the 16th. Selection
+  then starts again after the one-cycle wait, so the new head can become
+  the candidate. Any other head that arrives then waits for the next
   selection.
 
 Admission
@@ -739,7 +753,12 @@ Admission
   decided 5 cycles after its last read beat.
   The decision takes the head out of its head register, and a ring that
   can fetch then requests its next descriptor in the second cycle after
-  the decision, unless another ring fetches first.
+  the decision, unless another ring fetches first. When no other read
+  waits for the read address channel and fewer than 16 reads are
+  outstanding, its ``axi_arvalid`` rises in the fourth cycle after the
+  decision. For a head that is eligible when it lands and is admitted,
+  that is 24 + 15 × h cycles after the last read beat of the decided
+  head, and 9 cycles after it for a parameter error.
 
   Every bound is inclusive. A stage, engine or export bank reserved up to
   cycle F can start its next job in cycle F, and a granule freed in cycle
@@ -771,15 +790,18 @@ Admission
   timebase.
 
 Prefetch
-  The channel read of an admitted job starts as soon as its granules are
-  free. Rows are read in order, at most 16 bursts outstanding over all
-  reads.
+  Channel reads are requested in admission order. The first row of a job
+  follows the last row of the job admitted before it, once the job's
+  granules are free. Rows are read in order, at most 16 bursts
+  outstanding over all reads.
 
 Release
   The job starts stage 1 in the cycle in which the timebase equals R,
   unless H has not fully landed (LATE_INPUT) or a read of H returned an
-  error (INPUT_BUS_ERROR). A job that does not start has its unissued rows
-  cancelled, and it retires only after every issued read has returned.
+  error (INPUT_BUS_ERROR). H has landed when its last read beat is taken
+  no later than the cycle in which the timebase equals R − 4. A job that
+  does not start has its unissued rows cancelled, and it retires only
+  after every issued read has returned.
 
 Retire
   A job that ran retires when stage 5 has finished it and every requested
@@ -1003,8 +1025,9 @@ The write port cuts every export into segments and a burst never runs
 past the end of a segment, past a 4 KB boundary or beyond 16 beats. The
 Gram matrix is one segment. SIGMA is one segment and every V column is
 another. For U every column is a segment, and the int16 shifts are one
-more ahead of the columns. The segments of an export are written in that
-order. Each burst takes as many beats as it can, so a segment of n beats
+more ahead of the columns. The shifts are a segment of T bytes, so bytes
+T to 31 of their beat are not written. The segments of an export are
+written in that order. Each burst takes as many beats as it can, so a segment of n beats
 that starts c beats before the next 4 KB boundary after its start, with
 c < n, leaves as ⌈c/16⌉ bursts up to the boundary and the rest of it is
 cut the same way from there. A segment that crosses no boundary leaves
@@ -1051,7 +1074,7 @@ M, K and T. For example:
      - T × ⌈M/4⌉
    * - U, int16
      - ``u_addr + 32 + u_stride × t + 4 × m``, and the shift s_t as a
-       signed byte at ``u_addr + t``
+       signed byte at ``u_addr + t`` for t < T
      - 1 + T × ⌈M/8⌉
 
 Complex FP32 entries are the real part then the imaginary part. An int16
@@ -1124,7 +1147,8 @@ A record is 64 bytes, eight little-endian 64-bit words, at
    * - 6
      - 63:0
      - deadline_time
-     - R plus the deadline, 0 when there is no deadline
+     - R plus the deadline, 0 when there is no deadline and for
+       PARAM_ERROR
 
 Every other bit is zero. finish_time − start_time equals the latency of the
 schedule table for (M, K, T, iters), unless the record carries
@@ -1149,7 +1173,7 @@ No error stalls the compute pipeline or changes a job's latency.
        higher-priority head
      - selection, admission
      - Not run, outcome RELEASE_CONFLICT (2), counted
-   * - H not fully landed at the release cycle
+   * - H not landed in time for the release (see Release)
      - release
      - Not run, outcome LATE_INPUT (3), counted as a release conflict
    * - Read error on H
@@ -1279,8 +1303,8 @@ Concurrent events
      - The selection goes ahead. The ring counts as refilling from the
        next cycle
    * - Timebase discontinuity and an admission check in progress
-     - The check is cancelled, up to and including its last cycle, and the
-       head is selected and checked again against the corrected time
+     - The check is cancelled, up to and including its decision cycle, and
+       the head is selected and checked again against the corrected time
    * - Reservation ends of several export banks
      - Every export not complete by F − 3 is stopped in that cycle and
        ends at the later of F and the write response of its last granted

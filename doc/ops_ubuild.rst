@@ -123,6 +123,8 @@ written as half of an aligned beat, and only one is enabled when the group
 holds fewer than three rows. For odd M the upper half of the column's last
 word is zero. After the last pass, the beat at word U_WORDS − 4 carries s_t
 as a signed byte at byte t, and zero in the bytes of columns at or above T.
+The write port writes only the first T bytes of that beat (Interface,
+section Exports), so those zero bytes never reach memory.
 
 .. list-table::
    :header-rows: 1

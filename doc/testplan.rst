@@ -34,7 +34,7 @@ are not repeated in the table below:
   size 5, fixed cache and protection attributes, no 4 KB crossing, 32-byte
   alignment, IDs, at most 16 reads outstanding, write bursts of at most
   16 beats, stable payloads while VALID waits, nothing valid in reset);
-* at the end of a test without a reset, the five RC counters equal the
+* at the end of a test without a reset, the five ``CNT_*`` counters equal the
   totals of the records.
 
 Unless a test sets its own memory timing, the memory model takes every

@@ -386,7 +386,7 @@ lists the builds or their sizes. Each build gets its own testbench binary.
        and the per-ring order.
    * - ``msv_tb_env``
      - Reset, configuration, the cycle watchdog and the end-of-test checks
-       of the RC counters.
+       of the ``CNT_*`` counters.
 
 Every write of the block must fall inside a byte range that the scoreboard
 has opened: the requested exports of a posted job (column by column, so
