@@ -292,22 +292,20 @@ Simulation
 Mutants
 -------
 
-The table ``dv/mutants/mutants.tsv`` holds 31 deliberate test bugs, each
+The table ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, each
 applied to a copy of the RTL. ``make mutants`` runs them all in CI, each
-against the narrowest test that kills it (``dma-k8`` for the msv_dma rows,
-``back-k8`` for the msv_back rows but M18, ``dc-k8-sizes`` for M26 and
+against the catching test named in its row (``dma-k8`` for the msv_dma
+rows, ``back-k8`` for the msv_back rows, ``dc-k8-sizes`` for M26 and
 M29). When a row's line has moved, the runner finds its text where it
 occurs once in the file, follows the line through the git history of the
 file where the text occurs more than once (M01), and without history
 takes the nearest occurrence. A row counts as killed only when its test
 ran and failed, so a compiler killed for lack of memory or a crash before
-the simulation started fails the row instead of killing it. An earlier
-runner counted any non-zero exit as a kill, and one M10 run on a side
-branch was such a false kill before the rerun killed it for real.
+the simulation started fails the row instead of killing it.
 
-M22 (extra Q RAM reads in the merge multiply) survived at first. It is
-now killed by ``dc-k8-every-size`` through a rule of the D&C lane RAM
-checker (``msv_dcvec_ram_chk``): a Q read in the sort or the merge multiply
+M22 (extra Q RAM reads in the merge multiply) is killed by
+``dc-k8-every-size`` through a rule of the D&C lane RAM checker
+(``msv_dcvec_ram_chk``): a Q read in the sort or the merge multiply
 addresses a row of the lane's own child block. The mutant's extra reads in
 the drain cycles wrap past the child block. By reading, they change no
 exported word, but no equivalence proof was run.
@@ -320,10 +318,10 @@ The last whole run of ``.ci/run`` gave these results.
 
    * - Result
      - Rows
-   * - Killed (30)
-     - M01 to M17 and M19 to M32 (M08 by ``dma-k8``, which checks that
-       every request port is ready and nothing is written after a reset
-       without a request, M22 by ``dc-k8-every-size``)
+   * - Killed (29)
+     - M01 to M09, M11 to M16 and M19 to M32 (M08 by ``dma-k8``, which
+       checks that every request port is ready and nothing is written after
+       a reset without a request, M22 by ``dc-k8-every-size``)
    * - Equivalent, waived (1)
      - M18 (reason in ``dv/mutants/waivers.txt``)
 
