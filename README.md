@@ -115,7 +115,8 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | Latency, M=64 K=16 T=16 iters=10 | at most 6,000 cycles | 5,843 cycles | `make schedule`, top-level test `latency` |
 | Latency, M=K=T=32 iters=10 | at most 12,000 cycles | 10,810 cycles | `make schedule` |
 | Latency spread over data | zero over 2,000 random and 200 degenerate channels per shape | zero over all 2,200 jobs at M=64 K=16 (5,843 cycles each) and all 2,200 at M=K=T=32 (10,810 cycles each), commit c1a8524 (six of the sixteen parts run by hand with the target's command) | `make tb-latency` |
-| Interval bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,607 cycles (largest stage occupancy, D&C halved) | `make schedule` |
+| Interval, stage bound, M=64 K=16 T=16 | at most 2,500 cycles | 1,607 cycles (largest stage occupancy, D&C halved) | `make schedule` |
+| Interval at the reset PREFETCH_ALLOW and WRITE_ALLOW, M=64 K=16 T=16 iters=10 | at most 2,500 cycles | 1,717 cycles (channel granules), 2,262 for int16 U with every column across a 4 KB boundary (export banks), computed, not measured | none, worked in `doc/schedule.rst`, section Initiation interval |
 | Achievable rate, K=16 M=128, 200 draws | within 1% of float64 | within 0.001% | `make accuracy` |
 | Capacity after reduction, 8 panels M=K=32 T=16 | within 1% of float64 | within 0.001% | `make accuracy` |
 | max \|V^H V − I\| | below 1e-4 | 1.5e-6 (K=16), 2.2e-6 (K=32) | `make accuracy` |
