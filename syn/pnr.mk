@@ -23,6 +23,10 @@ PNR_UTIL_msv_back_store = 10
 PNR_UTIL_msv_dc_outbank = 15
 PNR_UTIL_msv_ubuild_pack = 20
 PNR_UTIL_msv_dcvec_lane = 20
+# The blocks of msv_cmd carry the job table as port arrays, thousands of pins, and the pin placer
+# needs a die perimeter of two tracks a pin (PPL-0024 at 40 %)
+PNR_UTIL_msv_cmd_exports = 8
+PNR_UTIL_msv_cmd_fetch = 25
 CORE_UTILIZATION ?= $(or $(PNR_UTIL_$(UNIT)),40)
 
 # Blocks whose clock tree is built without dummy loads. CTS puts a dummy load beside the clock
