@@ -491,7 +491,8 @@ Interrupts
      - A ring halted
    * - 5
      - BUS_ERROR
-     - Any AXI response other than OKAY
+     - Any AXI response other than OKAY, once per failing burst, in the
+       cycle in which BUSERR_ADDR and BUSERR_INFO take that burst
    * - 6
      - RECORD_LOST
      - A record write failed
@@ -903,7 +904,11 @@ still hold theirs. A request that is still waiting at its own reservation
 end F is flagged and ends at F as described below. It stays presented,
 takes the next place that frees, and its export is stopped in the next
 cycle with no burst granted, so that place is free again two cycles after
-the stop.
+the stop. The next job of the same bank can finish its producer while
+that request still waits. Its own request is then presented after the
+waiting one has been taken, in the order above, and has its own
+reservation end, so each of the two exports ends once and with its own
+job's data.
 
 The drain bound holds for an export when no request waits for a place
 from its producer's finish until the write port takes its request, and,
@@ -1295,4 +1300,6 @@ Concurrent events
        (three or more of them by stopped exports)
      - The request waits for a place, and so do the requests behind it.
        The drain bound does not hold for any of them, and each can carry
-       WRITE_OVERRUN
+       WRITE_OVERRUN. A producer finish of the next job on the bank of a
+       request still waiting past its reservation end gives a request of
+       its own, presented after the waiting one

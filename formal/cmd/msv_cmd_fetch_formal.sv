@@ -32,7 +32,6 @@ module msv_cmd_fetch_formal
   msv_ring_stat_t [RINGS-1:0] fetch_ring_stat;
   logic fetch_idle;
   logic fetch_halt_event;
-  logic fetch_buserr_valid;
 
   always_ff @(posedge clk) init_q <= 1'b0;
   assign rst_n = !init_q;
@@ -59,8 +58,7 @@ module msv_cmd_fetch_formal
       .fetch_admit_refilling (fetch_admit_refilling),
       .fetch_ring_stat       (fetch_ring_stat),
       .fetch_idle            (fetch_idle),
-      .fetch_halt_event      (fetch_halt_event),
-      .fetch_buserr_valid    (fetch_buserr_valid)
+      .fetch_halt_event      (fetch_halt_event)
   );
 
   // Descriptor responses in request order

@@ -70,7 +70,6 @@ module msv_cmd
   msv_ring_stat_t [RINGS-1:0] fetch_ring_stat;
   logic fetch_idle;
   logic fetch_halt_event;
-  logic fetch_buserr_valid;
 
   logic admit_fetch_take;
   logic [RING_W-1:0] admit_fetch_take_ring;
@@ -127,8 +126,7 @@ module msv_cmd
       .fetch_admit_refilling (fetch_admit_refilling),
       .fetch_ring_stat       (fetch_ring_stat),
       .fetch_idle            (fetch_idle),
-      .fetch_halt_event      (fetch_halt_event),
-      .fetch_buserr_valid    (fetch_buserr_valid)
+      .fetch_halt_event      (fetch_halt_event)
   );
 
   msv_cmd_admit u_admit (
@@ -193,8 +191,9 @@ module msv_cmd
       .jobs_cnt_trunc_add     (jobs_cnt_trunc_add)
   );
 
-  // Bus error capture. A read and a write error of one cycle are taken read first, so the
-  // registers keep the write. Each still reaches its own job through its response.
+  // Bus error capture and interrupt, one per failing burst in the cycle of its strobe. A read
+  // and a write error of one cycle are taken read first, so the registers keep the write. Each
+  // still reaches its own job through its response.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buserr_seen_q <= 1'b0;
@@ -222,7 +221,7 @@ module msv_cmd
     cmd_regs_stat.buserr_addr = buserr_q.addr;
     cmd_regs_stat.irq_set = jobs_irq_set;
     cmd_regs_stat.irq_set[IRQ_RING_HALT] = fetch_halt_event;
-    cmd_regs_stat.irq_set[IRQ_BUS_ERROR] = jobs_irq_set[IRQ_BUS_ERROR] || fetch_buserr_valid;
+    cmd_regs_stat.irq_set[IRQ_BUS_ERROR] = dma_cmd_rd_buserr_valid || dma_cmd_wr_buserr_valid;
     cmd_regs_stat.irq_set[IRQ_TIMEBASE_JUMP] = time_jump;
     cmd_regs_stat.cnt_jobs_inc = jobs_cnt_jobs_inc;
     cmd_regs_stat.cnt_deadline_inc = jobs_cnt_deadline_inc;

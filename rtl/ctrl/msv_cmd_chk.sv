@@ -36,6 +36,7 @@ module msv_cmd_chk
     input msv_decision_t                               admit_jobs_decision,
     input logic          [  CYCLE_W-1:0]               release_of_start,
     input logic                                        exp_pend_overwrite,
+    input logic                                        exp_pend_on_live,
     input logic                                        desc_taken,
     input logic                                        dma_cmd_rec_rsp_valid_seen,
     input msv_desc_rsp_t                               dma_cmd_desc_rsp,
@@ -92,8 +93,10 @@ module msv_cmd_chk
       cmd_dma_rec_req
   ));
 
-  // A new export request never lands on one still waiting for its turn
+  // A new export request never lands on one still waiting for its turn, nor on a bank whose
+  // job has not reached its reservation end
   assert property (@(posedge clk) disable iff (!rst_n) !exp_pend_overwrite);
+  assert property (@(posedge clk) disable iff (!rst_n) !exp_pend_on_live);
 
   // Release only in the cycle the timebase equals the release
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -434,6 +437,7 @@ bind msv_cmd msv_cmd_chk u_msv_cmd_chk (
     .admit_jobs_decision(admit_jobs_decision),
     .release_of_start(u_jobs.rel_release),
     .exp_pend_overwrite(u_jobs.u_exports.pend_overwrite),
+    .exp_pend_on_live(u_jobs.u_exports.pend_on_live),
     .desc_taken(u_fetch.rsp_ok),
     .dma_cmd_rec_rsp_valid_seen(u_jobs.rec_done),
     .dma_cmd_desc_rsp(dma_cmd_desc_rsp),

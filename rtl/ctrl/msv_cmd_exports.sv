@@ -3,7 +3,9 @@
 // requests go to msv_dma one at a time. Each tracker holds its bank until the export answers
 // or the reservation end passes, when the export is aborted or, if never sent, dropped. An
 // export still open at its reservation end is flagged and ends there in that cycle, even when
-// its abort has to wait for a later cycle.
+// its abort has to wait for a later cycle. A request presented past its end stays presented
+// when the next job's pulse takes its tracker over, and is aborted in the cycle after msv_dma
+// takes it, while the new job's request waits behind it.
 module msv_cmd_exports
   import msv_pkg::*;
   import msv_ctrl_pkg::*;
@@ -62,9 +64,14 @@ module msv_cmd_exports
   // Observed only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic pend_overwrite;
+  logic pend_on_live;
   /* verilator lint_on UNUSEDSIGNAL */
   logic exp_valid_q;
   logic [TRACKER_W-1:0] exp_index_q;
+  logic exp_stale_q;
+  logic exp_taken;
+  logic [TRACKERS-1:0] exp_owned;
+  logic [TRACKERS-1:0] stale_abort_q;
   msv_exp_req_t exp_req_q;
   logic exp_load;
   logic [TRACKER_W-1:0] exp_pick;
@@ -105,7 +112,17 @@ module msv_cmd_exports
     end
   end
 
-  assign pend_overwrite = |(pend_set & pend_q);
+  // Presented request of each tracker's own job. A pulse that lands on the tracker of a
+  // presented request makes that request stale, because it belongs to the older job from then on.
+  assign exp_taken = exp_valid_q && dma_cmd_exp_req_ready;
+
+  always_comb begin
+    exp_owned = '0;
+    if (exp_valid_q && !exp_stale_q) exp_owned[exp_index_q] = 1'b1;
+  end
+
+  assign pend_overwrite = |(pend_set & pend_q & ~exp_owned);
+  assign pend_on_live   = |(pend_set & track_q & ~track_late_q);
 
   // Reservation end of each bank in use. A response releases a bank only when it comes from the
   // job that holds it, because an older export of the same bank that overran can still be
@@ -117,7 +134,7 @@ module msv_cmd_exports
           TRACKER_W'(i));
       track_expired[i] = track_q[i] && cycle_ge(time_now, track_end_q[i]) && !track_responded[i];
       track_end_reached[i] = track_expired[i] && !track_late_q[i];
-      track_drop[i] = track_expired[i] && pend_q[i] && !(exp_valid_q && (exp_index_q == TRACKER_W'(i)));
+      track_drop[i] = track_expired[i] && pend_q[i] && !exp_owned[i];
     end
     for (int i = 0; i < TRACKERS; i++) begin
       track_abort[i] = track_expired[i] && !pend_q[i];
@@ -126,8 +143,9 @@ module msv_cmd_exports
   end
 
   // Every bank past its reservation end is aborted in the same cycle, because msv_dma judges
-  // a late write response against the abort cycle and a queued abort would lose it
-  assign cmd_dma_exp_abort_banks = track_abort;
+  // a late write response against the abort cycle and a queued abort would lose it. A stale
+  // request taken by msv_dma is aborted in the next cycle, as its own tracker would have done.
+  assign cmd_dma_exp_abort_banks = track_abort | stale_abort_q;
 
   // One request presented at a time, lowest tracker first
   always_comb begin
@@ -148,6 +166,8 @@ module msv_cmd_exports
     if (!rst_n) begin
       exp_valid_q <= 1'b0;
       exp_index_q <= '0;
+      exp_stale_q <= 1'b0;
+      stale_abort_q <= '0;
       pend_q <= '0;
       pend_slot_q <= '0;
       track_q <= '0;
@@ -157,13 +177,25 @@ module msv_cmd_exports
       if (exp_load) begin
         exp_valid_q <= 1'b1;
         exp_index_q <= exp_pick;
-      end else if (exp_valid_q && dma_cmd_exp_req_ready) begin
+      end else if (exp_taken) begin
         exp_valid_q <= 1'b0;
       end
+
+      if (exp_load || exp_taken) begin
+        exp_stale_q <= 1'b0;
+      end else if (exp_valid_q && pend_set[exp_index_q]) begin
+        exp_stale_q <= 1'b1;
+      end
+
+      stale_abort_q <= '0;
+      if (exp_taken && (exp_stale_q || pend_set[exp_index_q])) begin
+        stale_abort_q[exp_index_q] <= 1'b1;
+      end
+
       for (int i = 0; i < TRACKERS; i++) begin
         logic accepted;
         logic responded;
-        accepted  = exp_valid_q && dma_cmd_exp_req_ready && (exp_index_q == TRACKER_W'(i));
+        accepted  = exp_taken && exp_owned[i];
         responded = track_responded[i];
         if (pend_set[i]) begin
           pend_q[i] <= 1'b1;

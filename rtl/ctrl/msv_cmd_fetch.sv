@@ -29,8 +29,7 @@ module msv_cmd_fetch
     output logic           [  RINGS-1:0] fetch_admit_refilling,
     output msv_ring_stat_t [  RINGS-1:0] fetch_ring_stat,
     output logic                         fetch_idle,
-    output logic                         fetch_halt_event,
-    output logic                         fetch_buserr_valid
+    output logic                         fetch_halt_event
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -137,8 +136,6 @@ module msv_cmd_fetch
   assign credit_return = rsp_drop || rsp_fail;
 
   assign fetch_halt_event = rsp_fail;
-
-  assign fetch_buserr_valid = dma_cmd_desc_rsp_valid && dma_cmd_desc_rsp.bus_error;
 
   // Job slots taken, from fetch to the record response
   always_ff @(posedge clk or negedge rst_n) begin

@@ -394,9 +394,6 @@ module msv_cmd_jobs
         jobs_cnt_trunc_add = entry_q[ret_slot].desc.t - r.rank;
       end
     end
-    if (dma_cmd_pf_rsp_valid && dma_cmd_pf_rsp.bus_error) jobs_irq_set[IRQ_BUS_ERROR] = 1'b1;
-    if (|exports_jobs_bus_error) jobs_irq_set[IRQ_BUS_ERROR] = 1'b1;
-    if (rec_done && dma_cmd_rec_rsp.bus_error) jobs_irq_set[IRQ_BUS_ERROR] = 1'b1;
   end
 
   // Pointers
