@@ -491,8 +491,8 @@ Interrupts
      - A ring halted
    * - 5
      - BUS_ERROR
-     - Any AXI response other than OKAY, once per failing burst, in the
-       cycle in which BUSERR_ADDR and BUSERR_INFO take that burst
+     - BUSERR_ADDR and BUSERR_INFO take a failing burst (section Bus
+       errors). Two bursts taken in one cycle set it once
    * - 6
      - RECORD_LOST
      - A record write failed
@@ -908,7 +908,11 @@ the stop. The next job of the same bank can finish its producer while
 that request still waits. Its own request is then presented after the
 waiting one has been taken, in the order above, and has its own
 reservation end, so each of the two exports ends once and with its own
-job's data.
+job's data. A request that is still held back, never presented, at its
+own F is flagged, ends at F and is not presented at all. The next job of
+the bank can finish its producer only after that F, so a bank never has
+more than one waiting request past its F and one request of the next job
+behind it.
 
 The drain bound holds for an export when no request waits for a place
 from its producer's finish until the write port takes its request, and,
@@ -1193,7 +1197,12 @@ Bus errors
 Every failing burst is handled twice. Its own request gets the error (the
 job's outcome or flag in the table above, the ring's halt status or the
 lost record), and the burst is captured in BUSERR_ADDR and BUSERR_INFO,
-which always hold the latest one. Reads and writes are reported on
+which always hold the latest one. A burst is taken for the capture in the
+cycle after the handshake of its first R beat or its B response that is
+not OKAY, for reads and writes alike. That cycle sets BUS_ERROR, so
+BUSERR_ADDR, BUSERR_INFO and the bit read the new values from the cycle
+after it, and a write of 1 to the bit in that cycle leaves it set. A read
+burst with several failing beats is taken once. Reads and writes are reported on
 separate paths, so a read beat and a write response can fail in the same
 cycle. Both errors are then taken in that cycle, the read first and the
 write second, so the registers end up holding the write. For example, a
@@ -1302,4 +1311,4 @@ Concurrent events
        The drain bound does not hold for any of them, and each can carry
        WRITE_OVERRUN. A producer finish of the next job on the bank of a
        request still waiting past its reservation end gives a request of
-       its own, presented after the waiting one
+       its own, presented after the waiting one has been taken
