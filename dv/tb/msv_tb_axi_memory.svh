@@ -10,6 +10,8 @@ class msv_tb_axi_knobs;
   int read_latency_max = 8;
   int write_latency_min = 1;
   int write_latency_max = 4;
+  // Write response latency of a burst that carries this owner key, in place of the range above
+  int owner_write_latency[int];
   // Read latency of one ID, in place of the range above
   int id_latency_min[int];
   int id_latency_max[int];
@@ -725,11 +727,18 @@ class msv_tb_axi_memory;
       if (burst.beat == burst.beats) begin
         void'(write_addresses.pop_front());
         burst.last_beat_cycle = cycle;
-        burst.ready_cycle = cycle +
-            longint'($urandom_range(knobs.write_latency_min, knobs.write_latency_max));
+        burst.ready_cycle = cycle + longint'(write_latency(burst));
         responses.push_back(burst);
       end
     end
+  endfunction
+
+  function int write_latency(msv_tb_write_burst burst);
+    foreach (burst.owners[i]) begin
+      if (knobs.owner_write_latency.exists(burst.owners[i]))
+        return knobs.owner_write_latency[burst.owners[i]];
+    end
+    return $urandom_range(knobs.write_latency_min, knobs.write_latency_max);
   endfunction
 
   task drive_write_channels();

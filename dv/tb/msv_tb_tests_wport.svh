@@ -471,6 +471,313 @@ class msv_tb_test_place_wait extends msv_tb_ctrl_test;
   endtask
 endclass
 
+// Requests that wait at their own reservation end F, and the next export of the same bank.
+// Small jobs (M = 4, K = 1, T = 1) at the earliest releases on one ring, every export write
+// answered `response` cycles after its last beat and every record write 5 cycles after it.
+// The response comes long after every F, so each export is stopped at F and holds its place
+// of the write port until it is answered, all eight places fill, and a request of an older
+// job can still wait when a newer job of its bank finishes its producer.
+//
+// A waiting request is stopped with no burst at F, so from the specification every export
+// sends its last beat by F + 20, and one with a response after F - 3 or a burst never sent
+// carries WRITE_OVERRUN. A byte that a job's export wrote must hold that job's own result.
+// Every job gets one record, and the block must be idle with nothing open on AXI once every
+// export has had its response and the records are written, by the latest F plus 20 cycles,
+// the response, 42 queued responses and 120 cycles a record.
+class msv_tb_takeover_test extends msv_tb_ctrl_test;
+  localparam int unsigned RECORD_RESPONSE = 5;
+  localparam int unsigned RECORD_TURN = 120;
+
+  int job_count;
+  int unsigned allow;
+  int response;
+  bit [3:0] out_mask;
+
+  msv_tb_job jobs[$];
+  bit all_posted;
+  bit [7:0] expected_byte[longint unsigned];
+  int byte_export[longint unsigned];
+
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task setup();
+    env.prefetch_allow = 200;
+    env.write_allow = allow;
+    dring_size = 32;
+    cring_size = 32;
+    env.memory.knobs.write_latency_min = response - 1;
+    env.memory.knobs.write_latency_max = response - 1;
+    env.memory.knobs.owner_write_latency[1_000_000] = RECORD_RESPONSE - 1;
+    env.memory.log_timebase = 1;
+    env.memory.log_writes = 1;
+  endtask
+
+  function longint unsigned timebase_at(longint unsigned cycle);
+    return env.memory.timebase_log[cycle-1];
+  endfunction
+
+  // Every byte of the job's exports with its value, by the model, before the record frees it
+  function void expect_bytes(msv_tb_job job, int index);
+    longint unsigned addrs[$];
+    bit [63:0] values[$];
+    int sizes[$];
+    env.scoreboard.predict(job);
+    for (int kind = 0; kind < 4; kind++) begin
+      if (!job.out_mask[msv_tb_scoreboard::export_bit(kind)]) continue;
+      env.scoreboard.export_words(job, kind, addrs, values, sizes);
+      foreach (addrs[i]) begin
+        int size;
+        size = (sizes[i] < 0) ? -sizes[i] : sizes[i];
+        for (int b = 0; b < size; b++) begin
+          expected_byte[addrs[i]+b] = values[i][8*b+:8];
+          byte_export[addrs[i]+b] = index * 3 + bank_of(kind);
+        end
+      end
+    end
+  endfunction
+
+  // Job index and bank of a burst address, or -1
+  function int export_of_address(longint unsigned addr);
+    foreach (jobs[i]) begin
+      int bank;
+      bank = export_at(jobs[i], addr);
+      if (bank >= 0) return i * 3 + bank;
+    end
+    return -1;
+  endfunction
+
+  function longint export_end_bound();
+    longint latest = 0;
+    foreach (jobs[i]) begin
+      for (int bank = 0; bank < 3; bank++) begin
+        if (env.schedule.wants_export(jobs[i], bank) && reservation_end(jobs[i], bank) > latest)
+          latest = reservation_end(jobs[i], bank);
+      end
+    end
+    return latest + 20 + response + 42;
+  endfunction
+
+  function bit transfers_open();
+    return env.memory.write_addresses.size() > 0 || env.memory.write_beat_data.size() > 0 ||
+        env.memory.responses.size() > 0 || env.memory.pending_reads.size() > 0 ||
+        env.axi_vif.cb.awvalid === 1'b1 || env.axi_vif.cb.wvalid === 1'b1 ||
+        env.axi_vif.cb.arvalid === 1'b1;
+  endfunction
+
+  virtual task post_jobs();
+    place_earliest(jobs, env.now() + env.earliest_lead() + 200);
+    env.firmware.post(jobs);
+    all_posted = 1;
+  endtask
+
+  // Bursts of every export from AW, its responses and last beats from the write log
+  task check_exports();
+    int bursts[int];
+    int answered[int];
+    longint unsigned last_response[int];
+    longint unsigned last_beat[int];
+    int unsent;
+    foreach (aw_addr[i]) begin
+      int export_id;
+      export_id = export_of_address(aw_addr[i]);
+      if (export_id < 0) continue;
+      if (!bursts.exists(export_id)) begin
+        bursts[export_id] = 0;
+        answered[export_id] = 0;
+        last_response[export_id] = 0;
+        last_beat[export_id] = 0;
+      end
+      bursts[export_id]++;
+    end
+    foreach (env.memory.write_log[i]) begin
+      msv_tb_write_burst burst;
+      int export_id;
+      burst = env.memory.write_log[i];
+      export_id = export_of_address(burst.addr);
+      if (export_id < 0 || !bursts.exists(export_id)) continue;
+      answered[export_id]++;
+      if (timebase_at(burst.b_cycle) > last_response[export_id])
+        last_response[export_id] = timebase_at(burst.b_cycle);
+      if (timebase_at(burst.last_beat_cycle) > last_beat[export_id])
+        last_beat[export_id] = timebase_at(burst.last_beat_cycle);
+    end
+
+    unsent = 0;
+    foreach (jobs[i]) begin
+      bit overrun;
+      overrun = 0;
+      for (int bank = 0; bank < 3; bank++) begin
+        int export_id;
+        int expected_bursts;
+        longint stop_end;
+        if (!env.schedule.wants_export(jobs[i], bank)) continue;
+        export_id = i * 3 + bank;
+        expected_bursts = msv_tb_schedule::export_bursts(jobs[i], bank);
+        stop_end = reservation_end(jobs[i], bank);
+        if (!bursts.exists(export_id)) begin
+          unsent++;
+          overrun = 1;
+          msv_tb_report::note($sformatf("%s: bank %0d F %0d, no burst", jobs[i].describe(), bank,
+                                        stop_end));
+          continue;
+        end
+        msv_tb_report::note($sformatf(
+                            "%s: bank %0d F %0d, %0d of %0d bursts, last beat at F %0s %0d, last response at F + %0d",
+                            jobs[i].describe(), bank, stop_end, bursts[export_id],
+                            expected_bursts, (longint'(last_beat[export_id]) > stop_end) ? "+" : "-",
+                            (longint'(last_beat[export_id]) > stop_end) ?
+                            longint'(last_beat[export_id]) - stop_end :
+                            stop_end - longint'(last_beat[export_id]),
+                            longint'(last_response[export_id]) - stop_end));
+        msv_tb_report::check(bursts[export_id] <= expected_bursts, $sformatf(
+                             "%s: bank %0d sent %0d bursts, the export has %0d",
+                             jobs[i].describe(), bank, bursts[export_id], expected_bursts));
+        msv_tb_report::check(longint'(last_beat[export_id]) <= stop_end + 20, $sformatf(
+                             "%s: bank %0d sent a beat at %0d, %0d cycles after its F %0d, expected by F + 20",
+                             jobs[i].describe(), bank, last_beat[export_id],
+                             longint'(last_beat[export_id]) - stop_end, stop_end));
+        if (answered[export_id] < expected_bursts ||
+            longint'(last_response[export_id]) > stop_end - 3)
+          overrun = 1;
+      end
+      msv_tb_report::check(jobs[i].done && jobs[i].flags[FLAG_WRITE_OVERRUN] == overrun,
+                           $sformatf("%s: flags %04b, expected WRITE_OVERRUN %0d",
+                                     jobs[i].describe(), jobs[i].flags, overrun));
+    end
+    msv_tb_report::check(unsent > 0,
+                         "every export sent a burst, so no request waited to its F and the test missed its case");
+  endtask
+
+  // Every written byte of an export holds its own job's result
+  function void check_bytes();
+    int wrong[int];
+    string first[int];
+    foreach (expected_byte[addr]) begin
+      int export_id;
+      export_id = byte_export[addr];
+      if (!env.memory.byte_written(addr)) continue;
+      if (env.memory.read_byte(addr) != expected_byte[addr]) begin
+        if (!wrong.exists(export_id)) begin
+          wrong[export_id] = 0;
+          first[export_id] = $sformatf("0x%0h holds %02h, expected %02h", addr,
+                                       env.memory.read_byte(addr), expected_byte[addr]);
+        end
+        wrong[export_id]++;
+      end
+    end
+    foreach (jobs[i]) begin
+      for (int bank = 0; bank < 3; bank++) begin
+        int export_id;
+        export_id = i * 3 + bank;
+        if (wrong.exists(export_id)) begin
+          msv_tb_report::fail($sformatf("%s: bank %0d, %0d written bytes not its own result, %s",
+                                        jobs[i].describe(), bank, wrong[export_id],
+                                        first[export_id]));
+        end
+      end
+    end
+  endfunction
+
+  task body();
+    longint idle_by;
+    bit [31:0] status;
+    bit [31:0] head;
+    bit open;
+    int records;
+
+    for (int i = 0; i < job_count; i++) begin
+      jobs.push_back(env.fixed_job(4, 1, 1, 1, out_mask));
+      jobs[i].allowed_flags = 4'b0101;
+      expect_bytes(jobs[i], i);
+    end
+
+    // SIGMA tells the jobs apart, V of K = 1 does not
+    foreach (jobs[i]) begin
+      for (int j = 0; j < i; j++) begin
+        msv_tb_report::check(jobs[i].sigma[0] != jobs[j].sigma[0], $sformatf(
+                             "jobs %0d and %0d have the same SIGMA", j, i));
+      end
+    end
+
+    watch_aw();
+    post_jobs();
+    idle_by = export_end_bound() + RECORD_TURN * job_count;
+    env.max_cycles = env.cycle + longint'(idle_by - longint'(env.now())) + 2000;
+    msv_tb_report::note($sformatf("idle by %0d, %0d cycles from now", idle_by,
+                                  idle_by - longint'(env.now())));
+    while (!all_posted) @(env.sys.cb);
+    foreach (jobs[i]) msv_tb_report::note(jobs[i].describe());
+    env.wait_records((idle_by > longint'(env.now())) ? idle_by - longint'(env.now()) : 0);
+    forever begin
+      env.apb.read(REG_STATUS, status);
+      open = transfers_open();
+      if ((status[0] && !open) || longint'(env.now()) > idle_by) break;
+      repeat (20) @(env.sys.cb);
+    end
+    msv_tb_report::check(status[0] && !open, $sformatf(
+                         "STATUS %08h and AXI transfers %0s open at %0d, expected idle by %0d",
+                         status, open ? "still" : "not", env.now(), idle_by));
+
+    // Nothing further once idle
+    records = env.scoreboard.records;
+    repeat (2000) @(env.sys.cb);
+    env.apb.read(ring_reg(0, RING_CRING_HEAD), head);
+    msv_tb_report::check(env.scoreboard.records == job_count && records == job_count &&
+                         int'(head) == job_count % cring_size, $sformatf(
+                         "%0d records, CRING_HEAD %0d, expected %0d", env.scoreboard.records,
+                         head, job_count));
+    check_exports();
+    check_bytes();
+  endtask
+endclass
+
+// Six jobs with every export at the reset WRITE_ALLOW, answered 3,000 cycles late
+class msv_tb_test_place_takeover extends msv_tb_takeover_test;
+  function new(msv_tb_env env);
+    super.new(env);
+    job_count = 6;
+    allow = 256;
+    response = 3000;
+    out_mask = 4'b1111;
+  endfunction
+endclass
+
+// Eight jobs at WRITE_ALLOW 2,000, answered 6,000 cycles late, so an old request can be taken
+// after the next job of its bank has filled the export buffer
+class msv_tb_test_place_takeover_data extends msv_tb_takeover_test;
+  function new(msv_tb_env env);
+    super.new(env);
+    job_count = 8;
+    allow = 2000;
+    response = 6000;
+    out_mask = 4'b1111;
+  endfunction
+endclass
+
+// Twelve jobs with SIGMA, V and U at WRITE_ALLOW 0, answered 800 cycles late. More jobs than
+// job slots, so each is posted once the record eight places earlier is read.
+class msv_tb_test_place_takeover_stream extends msv_tb_takeover_test;
+  function new(msv_tb_env env);
+    super.new(env);
+    job_count = 12;
+    allow = 0;
+    response = 800;
+    out_mask = 4'b0111;
+  endfunction
+
+  task post_jobs();
+    place_rings(jobs, env.now() + env.earliest_lead() + 200);
+    fork
+      begin
+        env.firmware.post_in_order(jobs);
+        all_posted = 1;
+      end
+    join_none
+  endtask
+endclass
+
 // Further rules of the interface specification: a slot-relative release is corrected by a
 // timebase jump only until the job is admitted. Two jobs name the slot of a strobe at
 // 100,000, B at offset 1,500 and A at the first admissible offset from 3,000. Both are
@@ -558,6 +865,9 @@ function automatic msv_tb_test create_wport_test(string name, msv_tb_env env);
   msv_tb_test_column_first column_first;
   msv_tb_test_place_wait place_wait;
   msv_tb_test_slot_jump_admitted slot_jump_admitted;
+  msv_tb_test_place_takeover place_takeover;
+  msv_tb_test_place_takeover_data place_takeover_data;
+  msv_tb_test_place_takeover_stream place_takeover_stream;
   case (name)
     "column_first": begin
       column_first = new(env);
@@ -570,6 +880,18 @@ function automatic msv_tb_test create_wport_test(string name, msv_tb_env env);
     "slot_jump_admitted": begin
       slot_jump_admitted = new(env);
       return slot_jump_admitted;
+    end
+    "place_takeover": begin
+      place_takeover = new(env);
+      return place_takeover;
+    end
+    "place_takeover_data": begin
+      place_takeover_data = new(env);
+      return place_takeover_data;
+    end
+    "place_takeover_stream": begin
+      place_takeover_stream = new(env);
+      return place_takeover_stream;
     end
     default: return create_ctrl_test(name, env);
   endcase
