@@ -570,8 +570,8 @@ These tests take the rules of msv_cmd and msv_dma that depend on retire
 times, write responses and timebase jumps, and work every expected value
 out from the interface specification and the schedule. They run in tier
 ``ci`` on the K_MAX 8 build and in tier ``full`` on the other four builds.
-Of those, ``column_first``, ``place_wait`` and ``slot_jump_admitted`` run
-on K_MAX 16 only.
+Of those, ``column_first``, ``place_wait``, the three ``place_takeover``
+tests and ``slot_jump_admitted`` run on K_MAX 16 only.
 
 .. list-table::
    :header-rows: 1
@@ -670,6 +670,37 @@ on K_MAX 16 only.
        holder must carry WRITE_OVERRUN with wb_time at its last response,
        and every record and written word is checked as usual.
      - X1, X3, X4, X10
+   * - ``place_takeover``
+     - Six jobs with M = 4, K = 1, T = 1 and every export, released at
+       the earliest admissible cycles on one ring with PREFETCH_ALLOW 200
+       and WRITE_ALLOW 256. Every export write is answered 3,000 cycles
+       after its last beat and every record write 5 cycles after it, so
+       each export is stopped at its F and keeps its place, all eight
+       places fill and a request of an older job waits at its F while the
+       next job of its bank finishes. Every job must get one record with
+       its own tag, every export must send its last beat by F + 20,
+       WRITE_OVERRUN must be set exactly on the jobs with an export that
+       sent no burst or had a response after F − 3, every written byte of
+       an export must hold its own job's result, and STATUS.IDLE must be
+       set with no AXI transfer open by the latest F plus 20 cycles, the
+       response, 42 queued responses and 120 cycles a record. The test
+       also requires at least one export that sent no burst, which shows
+       that a request waited to its F.
+     - waiting request at F
+   * - ``place_takeover_data``
+     - As ``place_takeover`` with eight jobs, WRITE_ALLOW 2,000 and every
+       export write answered 6,000 cycles late, so the bank of a waiting
+       request is taken over by the next job of that bank before a place
+       frees. The Σ values of the jobs all differ, so a burst of an older
+       job's export with the newer job's data fails the byte check (V of
+       K = 1 is the same in every job).
+     - waiting request at F
+   * - ``place_takeover_stream``
+     - Twelve jobs with SIGMA, V and U (no Gram), WRITE_ALLOW 0 and every
+       export write answered 800 cycles late, with the same checks. There
+       are more jobs than job slots, so the releases leave room for the
+       record eight jobs earlier.
+     - waiting request at F
    * - ``slot_jump_admitted``
      - Two slot-relative jobs of the slot of a strobe at 100,000,
        ADMIT_WINDOW 2,000, and a jump of +5,000 after 102,000. B (offset

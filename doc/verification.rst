@@ -1712,20 +1712,21 @@ M_MAX keeps runs in CI. K_MAX 8 runs there on the RAM macro models only
        of ``corners``, ``u_int16`` and ``mixed_iters``, and the register
        and parameter error tests
    * - K_MAX 8 with the RAM macro models (``k8macro``)
-     - 49
+     - 52
      - four random draws, ``corners``, ``u_int16`` and ``mixed_iters``
        seed 1, every directed test of the default build from ``single`` to
        ``slow_writes`` with the ``s1`` to ``s6`` tests, the register, reset,
        parameter error, busy release and late input tests, ``overrun_u``,
        ``bus_error_rings``, ``error_same_cycle``, the drain bound tests
-       (``drain_gram_4k`` among them), ``export_padding`` and the nine
+       (``drain_gram_4k`` among them), ``export_padding`` and the twelve
        control-plane tests (``overrun_cascade``, ``write_allow_edges``,
        ``jump_wb_time``, ``inflight_jump``, ``slot_wait``,
        ``request_order``, ``column_first``, ``place_wait``,
-       ``slot_jump_admitted``)
+       ``place_takeover``, ``place_takeover_data``,
+       ``place_takeover_stream``, ``slot_jump_admitted``)
    * - K_MAX 8 (``k8``)
      - none
-     - the same 49 runs are ``full`` lines of the plain build
+     - the same 52 runs are ``full`` lines of the plain build
    * - K_MAX 16
      - 9
      - two random draws (seed 1, and seed 12 with resets and one ring),

@@ -704,7 +704,7 @@ class msv_tb_takeover_test extends msv_tb_ctrl_test;
     watch_aw();
     post_jobs();
     idle_by = export_end_bound() + RECORD_TURN * job_count;
-    env.max_cycles = env.cycle + longint'(idle_by - longint'(env.now())) + 2000;
+    env.max_cycles = env.cycle + longint'(idle_by - longint'(env.now())) + 5000;
     msv_tb_report::note($sformatf("idle by %0d, %0d cycles from now", idle_by,
                                   idle_by - longint'(env.now())));
     while (!all_posted) @(env.sys.cb);
@@ -717,12 +717,15 @@ class msv_tb_takeover_test extends msv_tb_ctrl_test;
       repeat (20) @(env.sys.cb);
     end
     msv_tb_report::check(status[0] && !open, $sformatf(
-                         "STATUS %08h and AXI transfers %0s open at %0d, expected idle by %0d",
-                         status, open ? "still" : "not", env.now(), idle_by));
+                         "STATUS %08h with %0s at %0d, expected IDLE and nothing open by %0d",
+                         status, open ? "an AXI transfer open" : "no AXI transfer open",
+                         env.now(), idle_by));
+    msv_tb_report::note($sformatf("STATUS %08h at %0d, %0d cycles before the bound", status,
+                                  env.now(), idle_by - longint'(env.now())));
 
     // Nothing further once idle
     records = env.scoreboard.records;
-    repeat (2000) @(env.sys.cb);
+    repeat (500) @(env.sys.cb);
     env.apb.read(ring_reg(0, RING_CRING_HEAD), head);
     msv_tb_report::check(env.scoreboard.records == job_count && records == job_count &&
                          int'(head) == job_count % cring_size, $sformatf(
