@@ -11,8 +11,8 @@ Failing tests
 -------------
 
 ``place_takeover``, ``place_takeover_data`` and ``place_takeover_stream``
-fail on every build that runs them, nine lines in all, listed in
-``dv/known_failures.txt``. In each, every export is answered long after
+fail on the three builds that run them (``k8macro``, ``k8`` and ``k16``),
+nine lines in all, listed in ``dv/known_failures.txt``. In each, every export is answered long after
 its reservation end F, so all eight places of the write port are held and
 an export request of an older job is still waiting at its own F when the
 next job of the same bank finishes its producer. An assertion of
@@ -21,9 +21,8 @@ next job of the same bank finishes its producer. An assertion of
 every later one get no record and the block never returns to
 STATUS.IDLE. In ``place_takeover_data`` and ``place_takeover_stream`` the
 waiting request is also taken later and its burst carries the newer job's
-Σ into the older job's area, long after the older export's F. The K_MAX 8
-and 16 lines of the ``full`` tier were not run, and they are listed for
-the same fault.
+Σ into the older job's area, long after the older export's F. The runs
+without the checkers were made on ``k8macro`` only.
 
 Design faults not yet fixed
 ---------------------------
