@@ -12,10 +12,11 @@ Failing tests
 
 ``place_takeover``, ``place_takeover_data`` and ``place_takeover_stream``
 fail on the three builds that run them (``k8macro``, ``k8`` and ``k16``),
-nine lines in all, listed in ``dv/known_failures.txt``. In each, every export is answered long after
-its reservation end F, so all eight places of the write port are held and
-an export request of an older job is still waiting at its own F when the
-next job of the same bank finishes its producer. An assertion of
+nine lines in all, listed in ``dv/known_failures.txt``. In each, every
+export is answered long after its reservation end F, so all eight places
+of the write port are held and an export request of an older job is
+still waiting at its own F when the next job of the same bank finishes its
+producer. An assertion of
 ``msv_cmd_chk`` then stops the run. Built without the checkers
 (``TB_CHECKERS=none``), the newer job's request is lost, so that job and
 every later one get no record and the block never returns to
