@@ -478,9 +478,9 @@ endclass
 // of the write port until it is answered, all eight places fill, and a request of an older
 // job can still wait when a newer job of its bank finishes its producer.
 //
-// A waiting request is stopped with no burst at F, so from the specification every export
-// sends its last beat by F + 20, and one with a response after F - 3 or a burst never sent
-// carries WRITE_OVERRUN. A byte that a job's export wrote must hold that job's own result.
+// A request still waiting at its F ends there and never sends a burst, so from the
+// specification every export sends its last beat by F + 20, and one with a response after
+// F - 3 or a burst never sent carries WRITE_OVERRUN. A byte that a job's export wrote must hold that job's own result.
 // Every job gets one record, and the block must be idle with nothing open on AXI once every
 // export has had its response and the records are written, by the latest F plus 20 cycles,
 // the response, 42 queued responses and 120 cycles a record.
