@@ -10,28 +10,11 @@ reported without failing the run.
 Failing tests
 -------------
 
-``place_takeover``, ``place_takeover_data`` and ``place_takeover_stream``
-fail on the three builds that run them (``k8macro``, ``k8`` and ``k16``),
-nine lines in all, listed in ``dv/known_failures.txt``. In each, every
-export is answered long after its reservation end F, so all eight places
-of the write port are held and an export request of an older job is
-still waiting at its own F when the next job of the same bank finishes its
-producer. An assertion of
-``msv_cmd_chk`` then stops the run. Built without the checkers
-(``TB_CHECKERS=none``), the newer job's request is lost, so that job and
-every later one get no record and the block never returns to
-STATUS.IDLE. In ``place_takeover_data`` and ``place_takeover_stream`` the
-waiting request is also taken later and its burst carries the newer job's
-Σ into the older job's area, long after the older export's F. The runs
-without the checkers were made on ``k8macro`` only.
+No test fails.
 
 Design faults not yet fixed
 ---------------------------
 
-* An export request that waits for a place past its own reservation end
-  is not kept apart from the next request of its bank, so the newer
-  request is lost or the older one is later served with the newer job's
-  data (section Failing tests).
 * A stopped export still delays the next export of its bank in two ways
   that the specification states: responses return in issue order on the
   one AW ID, and the stopped export holds one of the eight export places
