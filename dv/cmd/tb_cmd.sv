@@ -227,6 +227,8 @@ module tb_cmd;
   // report when it is accepted, with the ring of its request.
   msv_buserr_t buserr_q[$];
   logic [1:0] err_resp = 2'b10;
+  // Lets a read report and the write report behind it go out in the same cycle
+  bit buserr_pair = 1'b0;
 
   function automatic void report_buserr(input longint unsigned addr, input logic [1:0] source,
                                         input int ring);
@@ -242,7 +244,9 @@ module tb_cmd;
     dma_cmd_rd_buserr_valid <= 1'b0;
     dma_cmd_wr_buserr_valid <= 1'b0;
     if (buserr_q.size() != 0) begin
-      if (buserr_q[0].source < 2'd2) begin
+      bit read_first;
+      read_first = buserr_q[0].source < 2'd2;
+      if (read_first) begin
         dma_cmd_rd_buserr <= buserr_q[0];
         dma_cmd_rd_buserr_valid <= 1'b1;
       end else begin
@@ -250,6 +254,11 @@ module tb_cmd;
         dma_cmd_wr_buserr_valid <= 1'b1;
       end
       void'(buserr_q.pop_front());
+      if (buserr_pair && read_first && buserr_q.size() != 0 && buserr_q[0].source >= 2'd2) begin
+        dma_cmd_wr_buserr <= buserr_q[0];
+        dma_cmd_wr_buserr_valid <= 1'b1;
+        void'(buserr_q.pop_front());
+      end
     end
   end
 
@@ -383,10 +392,13 @@ module tb_cmd;
   longint unsigned exp_due_tb = 0;
   // Holds export requests off while set
   bit exp_ready_hold = 1'b0;
+  // Takes the presented request in the cycle whose cyc is this value, hold or not
+  longint unsigned exp_ready_cyc = 0;
 
   always @(posedge clk) begin
     dma_cmd_exp_rsp_valid <= 1'b0;
-    dma_cmd_exp_req_ready <= rst_n && !exp_ready_hold && ($urandom_range(3) != 0);
+    dma_cmd_exp_req_ready <= (rst_n && !exp_ready_hold && ($urandom_range(3) != 0))
+        || (rst_n && exp_ready_cyc != 0 && cyc + 1 == exp_ready_cyc);
     if (cmd_dma_exp_req_valid && dma_cmd_exp_req_ready) begin
       exp_pending_t p;
       p.due = cyc + longint'(exp_latency);
@@ -777,12 +789,14 @@ module tb_cmd;
   `include "tb_cmd_admit_tests.svh"
   `include "tb_cmd_review_tests.svh"
   `include "tb_cmd_decision_tests.svh"
+  `include "tb_cmd_handover_tests.svh"
 
   initial begin
     $display("tb_cmd: start");
     run_all();
     run_review();
     run_decision();
+    run_handover();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

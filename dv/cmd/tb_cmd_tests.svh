@@ -161,6 +161,8 @@
     exp_b_tb.delete();
     exp_due_tb = 0;
     exp_ready_hold = 0;
+    exp_ready_cyc = 0;
+    buserr_pair = 0;
     rec_q.delete();
     rec_log.delete();
     rec_rsp_count = 0;
