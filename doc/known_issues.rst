@@ -212,19 +212,19 @@ Formal proofs
   within 3 cycles and answers within 12, a release at most 200 cycles
   after the decision, export ends within 400 cycles, a stage 5 finish 60
   cycles after the start), and the proof was run only with these values.
-  It also assumes that no producer pulse lands on a pending export of its
-  bank, which msv_cmd_chk checks in simulation but no proof covers. Under
-  the weaker assumption that such a pulse may land once the pending
-  request's reservation has ended, the proof failed: msv_cmd_exports lets
-  msv_dma take the old request, which clears the pending flag of the bank,
-  so the new job's export is never issued and that job never retires.
-  Whether admission and msv_dma's backpressure can bring that case about
-  has not been checked. The
-  task took 498 s of wall clock and 329 s of CPU in ``make formal-open``
-  (1,177 s of wall clock in an earlier run beside other solvers), so it
-  runs there only and CI does not check it. The bound has no concurrent
-  assertion in a bound checker, because simulation does not keep the
-  limits it depends on.
+  It also assumes that a producer pulse lands only on an export bank
+  whose previous job has ended or reached its reservation end, and never
+  on a request pending behind the presented one. msv_cmd_chk checks both
+  in simulation, but no proof derives them from admission. The proof does
+  cover the pulse that lands on the bank of a request still presented
+  past its reservation end, which the msv_cmd unit cases ``export
+  hand-over`` bring about with the write port's places all held. That the
+  older request is then stopped on its bank in the next cycle is checked
+  by those cases only. The task took 365 s of wall clock and 362 s of CPU
+  alone (1,177 s of wall clock in an earlier run beside other solvers),
+  so it runs in ``make formal-open`` only and CI does not check it. The
+  bound has no concurrent assertion in a bound checker, because
+  simulation does not keep the limits it depends on.
 * ``admit admit`` assumes that the release of a computed candidate lies at
   most 2^33 cycles ahead of the request, which msv_cmd_fetch gives through
   the 32-bit ADMIT_WINDOW but which is not proven across the two units.

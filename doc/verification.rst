@@ -711,10 +711,14 @@ each an assumption of the harness.
        in this order, at most 20, 40 and 60 cycles after its stage 1 start
 
 Besides these, the timebase counts up by one in every cycle without a
-jump, no decision comes in a jump cycle (admission aborts on a jump), and
-no producer pulse lands on an export request of its bank that is still
-pending, which the bank reservations give and ``msv_cmd_chk`` asserts in
-every simulation.
+jump, and no decision comes in a jump cycle (admission aborts on a jump).
+A producer pulse lands only on an export bank whose previous job has
+ended or reached its reservation end, and never on a request that is
+pending behind the presented one. The bank reservations give both, and
+``msv_cmd_chk`` asserts them in every simulation. A pulse can therefore
+still land on the bank of a request that is presented past its own
+reservation end. That request turns stale and stays with the older job,
+and the new job's request waits behind it.
 
 The bound is built from two parts. A job is ready on its own, with its
 finish and exports done when it ran or its reads answered when it did not,
@@ -726,9 +730,9 @@ that finds seven others ahead of it therefore leaves by 419 + 8 × 18 =
 563 cycles (``RESPONSE_MAX``). The induction invariants follow this
 argument. For every slot they bound the age against the phase it is in
 (waiting for the release, reads open, stages running, each export
-pending, loaded or answered), they keep older jobs at least as old as
-younger ones, and they bound the age of the job at place p of the queue
-by 563 − (p + 1) × 18 plus the progress of the record in flight. The
+pending, loaded, stale or answered), they keep older jobs at least as old
+as younger ones, and they bound the age of the job at place p of the
+queue by 563 − (p + 1) × 18 plus the progress of the record in flight. The
 releases of the waiting jobs are kept as small counters of the cycles
 left, in release order and at least their distance in the queue apart,
 so that the release pointer, which skips one entry a cycle, always
@@ -737,10 +741,10 @@ reaches a job before its release.
 The limits are far shorter than the latencies of the design, so that the
 counters stay narrow. The invariants do not depend on their values, but
 the proof was run only with the values above. The task closes by
-1-induction with ``smtbmc bitwuzla``. It took 498 s of wall clock and 329
-s of CPU alone, and 1,177 s of wall clock beside other solvers, too long
-for the two-core CI run, so it runs in ``make formal-open`` and not in
-``make formal``.
+1-induction with ``smtbmc bitwuzla``. It took 365 s of wall clock and 362
+s of CPU alone at a load of about 12 on eight cores, and 1,177 s of wall
+clock in an earlier run beside other solvers, too long for the two-core
+CI run, so it runs in ``make formal-open`` and not in ``make formal``.
 
 To show that the limits leave the jobs room to run, the cover task was run
 once outside CI with them in place (``CHECK_RESPONSE=1``) and two further
@@ -1009,6 +1013,10 @@ What is not proven
   (``jobs response``), under the limits on the environment listed in
   section Bounded response of the job table and for those values only.
   It runs in ``make formal-open``, not in CI.
+* That a stale export request is stopped on its bank in the cycle after
+  msv_dma takes it, so that it writes none of the newer job's data, is
+  not proven. ``jobs response`` shows only that both jobs retire, and the
+  msv_cmd unit cases ``export hand-over`` check the stop in simulation.
 
 Results
 ~~~~~~~
@@ -1035,8 +1043,9 @@ admission and fetch inductions, ``make cmd-formal`` was run again with
 ``FORMAL_JOBS=1`` under ``taskset -c 2-7`` at a load of about 13 and
 passed its 12 tasks in 481 s of wall clock and 306 s of CPU. The rows of
 ``formal/cmd`` below are from that run, the others from the run above.
-``make formal-open`` passed ``jobs response`` in 498 s of wall clock and
-329 s of CPU.
+``jobs response``, the task of ``make formal-open``, passed in 365 s of
+wall clock and 362 s of CPU, run alone by ``formal/run_formal.py --open``
+with its default limit of 600 s.
 
 The CPU time of each changed task was also measured alone, with
 ``/usr/bin/time`` under ``taskset -c 2-7`` on the same shared machine,
@@ -1296,6 +1305,11 @@ scratch copy of the RTL:
      - ``jobs response``
      - undecided, on the invariant that a pulsed export is pending or
        answered
+   * - A stale export request taken by msv_dma clears the pending flag of
+       its bank, which now holds the newer job's request
+     - ``jobs response``
+     - undecided after 17 s, on the invariant that a pulsed export is
+       pending, answered or presented as stale
 
 The runner counts every one of these as a failure. None of the faults is
 kept in the tree.
@@ -1365,8 +1379,10 @@ every simulation.
 
 The checker ``rtl/ctrl/msv_cmd_chk.sv`` holds:
 
-* every request to msv_dma holds its payload until it is accepted, and a
-  new export request never lands on one still waiting for its turn
+* every request to msv_dma holds its payload until it is accepted, a new
+  export request never lands on one still waiting for its turn, and a
+  producer pulse lands only on an export bank whose job has ended or
+  reached its reservation end
 * stage 1 starts only in the cycle the timebase equals the job's release,
   at most once per job and only for a job in the table
 * records leave in decision order over all rings and in the order taken

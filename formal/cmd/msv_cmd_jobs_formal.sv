@@ -554,8 +554,10 @@ module msv_cmd_jobs_formal
           end
         end
       end
-      // A producer pulse never meets a request of its export bank still pending, which the bank
-      // reservations of admission give and msv_cmd_chk checks in every simulation
+      // A producer pulse lands only on an export bank whose job has ended or reached its
+      // reservation end, and never on a request pending behind the presented one. The bank
+      // reservations of admission give both, and msv_cmd_chk checks them in every simulation.
+      assume (!u_jobs.u_exports.pend_on_live);
       assume (!u_jobs.u_exports.pend_overwrite);
     end
   end
@@ -653,7 +655,9 @@ module msv_cmd_jobs_formal
       end
 
       // Exports: a pulse sets a request pending on the job's bank, which is loaded, accepted
-      // and answered, or dropped at the reservation end
+      // and answered, or dropped at the reservation end. A pulse of the next job on the bank
+      // of a presented request leaves that request stale, still of the older job, whose
+      // reservation end has passed, and the new job's request pending behind it.
       for (int i = 0; i < EXPORT_BANKS; i++) begin
         if (u_jobs.u_exports.pend_q[i]) begin
           logic [SLOT_W-1:0] slot;
@@ -663,18 +667,33 @@ module msv_cmd_jobs_formal
               && !u_jobs.exp_done_q[slot][i>>1] && !exp_out_q[slot][i>>1]
               && pulse_seen[slot][i>>1] && (u_jobs.entry_q[slot].seq[0] == i[0]));
           assert (u_jobs.u_exports.track_end_q[i] == u_jobs.entry_q[slot].export_end[i>>1]);
-          if (!(u_jobs.u_exports.exp_valid_q && (u_jobs.u_exports.exp_index_q == 3'(i)))) begin
-            assert (age_q[slot] <= AGE_W'(LOAD_MAX));
-          end
+          if (u_jobs.u_exports.track_late_q[i]) assert (export_span_q[slot][i>>1] <= age_q[slot]);
+          if (!u_jobs.u_exports.exp_owned[i]) assert (age_q[slot] <= AGE_W'(LOAD_MAX));
         end
       end
+      if (u_jobs.u_exports.exp_stale_q) assert (u_jobs.u_exports.exp_valid_q);
       if (u_jobs.u_exports.exp_valid_q) begin
-        assert (u_jobs.u_exports.exp_index_q < 3'(EXPORT_BANKS));
-        assert (u_jobs.u_exports.pend_q[u_jobs.u_exports.exp_index_q]);
-        assert (cmd_dma_exp_req.slot == u_jobs.u_exports.pend_slot_q[u_jobs.u_exports.exp_index_q]);
-        assert (cmd_dma_exp_req.kind == msv_export_e'(u_jobs.u_exports.exp_index_q >> 1));
+        logic [2:0] index;
+        logic [SLOT_W-1:0] slot;
+        logic [1:0] kind;
+        index = u_jobs.u_exports.exp_index_q;
+        slot = cmd_dma_exp_req.slot;
+        kind = index[2:1];
+        assert (index < 3'(EXPORT_BANKS));
+        assert (cmd_dma_exp_req.kind == msv_export_e'(kind));
         assert (exp_wait_q <= WAIT_W'(ACCEPT_MAX));
-        assert (age_q[cmd_dma_exp_req.slot] <= AGE_W'(LOAD_MAX + 1) + AGE_W'(exp_wait_q));
+        assert (age_q[slot] <= AGE_W'(LOAD_MAX + 1) + AGE_W'(exp_wait_q));
+        if (!u_jobs.u_exports.exp_stale_q) begin
+          assert (u_jobs.u_exports.pend_q[index]);
+          assert (slot == u_jobs.u_exports.pend_slot_q[index]);
+        end else begin
+          assert (u_jobs.valid_q[slot] && u_jobs.started_q[slot] && u_jobs.exp_need_q[slot][kind]
+              && !u_jobs.exp_done_q[slot][kind] && !exp_out_q[slot][kind]
+              && pulse_seen[slot][kind] && (u_jobs.entry_q[slot].seq[0] == index[0]));
+          assert (export_span_q[slot][kind] <= age_q[slot]);
+          if (u_jobs.u_exports.pend_q[index]) assert (u_jobs.u_exports.pend_slot_q[index] != slot);
+          if (u_jobs.u_exports.track_q[index]) assert (u_jobs.u_exports.track_slot_q[index] != slot);
+        end
       end
       for (int s = 0; s < JOB_SLOTS; s++) begin
         for (int k = 0; k < 3; k++) begin
@@ -692,7 +711,10 @@ module msv_cmd_jobs_formal
           if (u_jobs.valid_q[s] && u_jobs.exp_need_q[s][k] && !u_jobs.exp_done_q[s][k]
               && pulse_seen[s][k]) begin
             assert (exp_out_q[s][k] || (u_jobs.u_exports.pend_q[{k[1:0], u_jobs.entry_q[s].seq[0]}]
-                && (u_jobs.u_exports.pend_slot_q[{k[1:0], u_jobs.entry_q[s].seq[0]}] == SLOT_W'(s))));
+                && (u_jobs.u_exports.pend_slot_q[{k[1:0], u_jobs.entry_q[s].seq[0]}] == SLOT_W'(s)))
+                || (u_jobs.u_exports.exp_valid_q && u_jobs.u_exports.exp_stale_q
+                && (u_jobs.u_exports.exp_index_q == {k[1:0], u_jobs.entry_q[s].seq[0]})
+                && (cmd_dma_exp_req.slot == SLOT_W'(s))));
           end
         end
       end
