@@ -222,9 +222,10 @@ Formal proofs
   older request is then stopped on its bank in the next cycle is checked
   by those cases only. A cover of the stale request under the proof's
   limits, run once outside CI, found no trace in 18 steps and was
-  stopped in step 19 after 19 minutes, so that the state is reachable
-  under those limits rests on the unit cases, in which msv_cmd_chk holds
-  both assumptions. The task took 365 s of wall clock and 362 s of CPU
+  stopped in step 19 after 19 minutes. So it is not shown that the proof
+  reaches that state under its limits. The unit cases reach it with the
+  design's own latencies, and msv_cmd_chk holds both assumptions there.
+  The task took 365 s of wall clock and 362 s of CPU
   alone (1,177 s of wall clock in an earlier run beside other solvers),
   so it runs in ``make formal-open`` only and CI does not check it. The
   bound has no concurrent assertion in a bound checker, because
