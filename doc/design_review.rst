@@ -1226,3 +1226,70 @@ reported the faults below.
      - low
      - The sentence names the head known before it entered the window.
      - Text.
+
+Review of the export request hand-over and the bus error interrupt
+------------------------------------------------------------------
+
+Two faults of msv_cmd were fixed in the interface first. A request that
+waits for a place of the write port past its reservation end keeps its
+own job while the next job of the bank finishes its producer, and
+BUS_ERROR is set at the capture of each failing burst for every source.
+The changed text of the Exports, Interrupts, Bus errors and Concurrent
+events sections was reviewed from the requirements and the interface
+alone, with jobs of M = K = 4 and T = 1 at 4 KB-aligned addresses on the
+default build, and the cases below are the reviewer's. The reviewer
+found the order of the waiting request and the new one, the stop of the
+old one with no burst, WRITE_OVERRUN, wb_time, the record order and the
+capture counts of several failing beats or bursts sound, and checked
+neither the RTL nor the schedule figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - BUS_ERROR is already set and enabled, an export burst gets DECERR
+       on B in cycle c, and firmware writes 0x20 to IRQ_STATUS in
+       c + 1. Whether the bit stays set depends on the cycle of the
+       capture, which the text did not give.
+     - medium
+     - Bus errors gives the cycle: a burst is taken in the cycle after
+       the handshake of its first failing R beat or its failing B
+       response, for reads and writes alike. That cycle sets BUS_ERROR,
+       the registers read the new values one cycle later, and a write of
+       1 in that cycle leaves the bit set.
+     - Top-level tests ``buserr_irq_pair``, ``buserr_irq_read`` and
+       ``buserr_irq_export``, msv_cmd unit test ``bus error strobes``.
+   * - Z2
+     - Memory never answers. Job 2's U request waits past its F on bank
+       U0, job 4's request is held behind it, and job 6 finishes stage 5
+       on the same bank after job 4's F. The text spoke of two requests
+       and did not say what happens to job 4's request, which was never
+       presented, at its F, so three requests could seem pending.
+     - medium
+     - A request still held back, never presented, at its own F is
+       flagged, ends at F and is not presented. The next producer of
+       the bank finishes only after that F, so a bank has at most one
+       waiting request past its F and one of the next job behind it.
+     - msv_cmd unit test ``export hand-over``, whose dropped mode holds
+       the new request behind the waiting one past its own F. The later
+       producer on the bank is not run.
+   * - Z3
+     - The Concurrent events row said the new request is presented after
+       the waiting one, not after the waiting one has been taken.
+     - low
+     - The row says after it has been taken.
+     - Text.
+   * - Z4
+     - "Once per failing burst" read as a count, while Bus errors gives
+       one interrupt for a read and a write that fail in one cycle.
+     - low
+     - The Interrupts row says that two bursts taken in one cycle set
+       the bit once.
+     - Top-level test ``buserr_irq_pair``, msv_cmd unit test ``bus
+       error strobes``.
