@@ -52,7 +52,9 @@ CI runs, a few minutes of simulation per build, and tier ``full`` adds the
 wider draws: more seeds of ``random``, ``corners`` and ``u_int16``, longer
 streams, and the other tests on the reduced builds. Every test below runs on
 the default build in tier ``ci``, except the drain bound tests, which run on
-the K_MAX 8 and K_MAX 16 builds (section Drain bound tests). The three tests that draw over a build's
+the K_MAX 8 and K_MAX 16 builds (section Drain bound tests), and the three
+``buserr_irq`` tests, which run in tier ``ci`` on ``k8macro`` and in tier
+``full`` on K_MAX 8 and K_MAX 16. The three tests that draw over a build's
 whole range, ``random``, ``corners`` and ``u_int16``, run in tier ``ci`` on
 every build, and so do ``registers``, ``reset_traffic``, ``param_error``,
 ``release_busy`` and ``late_input`` (``mixed_iters`` on the K_MAX 8 and
@@ -308,6 +310,44 @@ and ``latency``, in tier ``full``.
        with WRITE_BUS_ERROR, the reader gets INPUT_BUS_ERROR, and the
        capture registers must hold the write. Markers checked.
      - ``outcome_input_bus_error``, ``flag_write_bus_error``
+     - 
+   * - ``buserr_irq_pair``
+     - The example of the Bus errors section. A Gram-only job on ring 0
+       (M = 8, K = T = 4) and a job on ring 2 (M = 8, K = T = 4, every
+       export) released 3,000 cycles later, with IRQ_ENABLE holding
+       BUS_ERROR only. The memory answers the ring 2 job's first channel
+       row with SLVERR and the Gram burst with DECERR in one cycle X, holds
+       the ring 2 job's last row until X + 300, and firmware clears
+       BUS_ERROR at X + 10 (or at the first free APB cycle after it).
+       ``irq`` must rise once, no later after X than it rose after a failed
+       record write at the start of the test and no later than one edge
+       after BUSERR_INFO is read with the new burst, then fall after the
+       clear and stay low to the end. The ring 2 job gets INPUT_BUS_ERROR,
+       the ring 0 job WRITE_BUS_ERROR, and BUSERR_INFO holds source 2, ring
+       0 and response 3. Markers checked.
+     - ``read_error_response``, ``write_error_response``,
+       ``outcome_input_bus_error``, ``flag_write_bus_error``
+     - 
+   * - ``buserr_irq_read``
+     - The ring 2 job of ``buserr_irq_pair`` alone, so its SLVERR on the
+       first row is the only error. ``irq`` must rise no later than one
+       edge after BUSERR_INFO shows the row, before the clear 10 cycles
+       after the error and long before the last row, which is held for 300
+       cycles, and must stay low after the clear. BUSERR_INFO holds source
+       1, ring 2 and response 2.
+     - ``read_error_response``, ``outcome_input_bus_error``
+     - 
+   * - ``buserr_irq_export``
+     - WRITE_ALLOW 2,000 and one job (M = 64, K = T = 4) with U only in
+       FP32 at a 4 KB-aligned ``u_addr`` with ``u_stride`` 512, so four
+       16-beat bursts. Burst 1 is answered with SLVERR 5 cycles after its
+       last beat and the others 300 cycles after theirs. ``irq`` must rise
+       within the delay of a failed record write measured at the start of
+       the test and no later than one edge after BUSERR_INFO shows burst
+       1, and after a clear 10 cycles later it must not rise again at the
+       export's end. The record carries WRITE_BUS_ERROR and no
+       WRITE_OVERRUN, and bursts 2 to 4 are exact.
+     - ``write_error_response``, ``flag_write_bus_error``
      - 
    * - ``read_interleave``
      - 24 jobs on one ring at the earliest releases, with K in the upper

@@ -352,7 +352,10 @@ lists the builds or their sizes. Each build gets its own testbench binary.
        channel, random read and write latencies, interleaving of read data
        of different IDs beat by beat, slow address ranges and SLVERR or
        DECERR by address range. It can hold an error read beat and an error
-       write response until both are due and return them in one cycle.
+       write response until both are due and return them in one cycle,
+       hold the data of one read burst until a chosen cycle, and answer a
+       write burst at a chosen address a fixed number of cycles after its
+       last beat.
        Responses of one ID stay in order. It logs every error response the
        master accepts, the longest wait from a write burst's last beat to
        its response and the most write bursts outstanding at once, can keep
@@ -1712,12 +1715,13 @@ M_MAX keeps runs in CI. K_MAX 8 runs there on the RAM macro models only
        of ``corners``, ``u_int16`` and ``mixed_iters``, and the register
        and parameter error tests
    * - K_MAX 8 with the RAM macro models (``k8macro``)
-     - 49
+     - 52
      - four random draws, ``corners``, ``u_int16`` and ``mixed_iters``
        seed 1, every directed test of the default build from ``single`` to
        ``slow_writes`` with the ``s1`` to ``s6`` tests, the register, reset,
        parameter error, busy release and late input tests, ``overrun_u``,
-       ``bus_error_rings``, ``error_same_cycle``, the drain bound tests
+       ``bus_error_rings``, ``error_same_cycle``, the three
+       ``buserr_irq`` tests, the drain bound tests
        (``drain_gram_4k`` among them), ``export_padding`` and the nine
        control-plane tests (``overrun_cascade``, ``write_allow_edges``,
        ``jump_wb_time``, ``inflight_jump``, ``slot_wait``,
@@ -1725,7 +1729,7 @@ M_MAX keeps runs in CI. K_MAX 8 runs there on the RAM macro models only
        ``slot_jump_admitted``)
    * - K_MAX 8 (``k8``)
      - none
-     - the same 49 runs are ``full`` lines of the plain build
+     - the same 52 runs are ``full`` lines of the plain build
    * - K_MAX 16
      - 9
      - two random draws (seed 1, and seed 12 with resets and one ring),

@@ -99,6 +99,10 @@ class msv_tb_axi_memory;
   bit check_read_addresses = 1;
   msv_tb_error_region slow_regions[$];
   int slow_latency = 4000;
+  // Read bursts by address whose data waits until the given cycle of this model
+  longint unsigned read_hold_until[longint unsigned];
+  // Write bursts by address whose response comes this many cycles after their last beat
+  int write_latency_at[longint unsigned];
 
   // Read state
   msv_tb_read_burst pending_reads[$];
@@ -255,6 +259,20 @@ class msv_tb_axi_memory;
     region.base = base;
     region.size = size;
     slow_regions.push_back(region);
+  endfunction
+
+  // Data of the read burst at addr waits until release_read names its cycle
+  function void hold_read(longint unsigned addr);
+    read_hold_until[addr] = 64'hffff_ffff_ffff_ffff;
+  endfunction
+
+  function void release_read(longint unsigned addr, longint unsigned at_cycle);
+    read_hold_until[addr] = at_cycle;
+  endfunction
+
+  function bit read_ready(msv_tb_read_burst burst);
+    if (burst.ready_cycle > cycle) return 0;
+    return !read_hold_until.exists(burst.addr) || read_hold_until[burst.addr] <= cycle;
   endfunction
 
   function bit is_slow(longint unsigned addr, int beats);
@@ -526,7 +544,7 @@ class msv_tb_axi_memory;
       if (!seen_ids[pending_reads[i].id]) begin
         seen_ids[pending_reads[i].id] = 1'b1;
         if (pending_reads[i].resp != RESP_OKAY && pending_reads[i].beat == 0 &&
-            pending_reads[i].ready_cycle <= cycle && pair_read == null)
+            read_ready(pending_reads[i]) && pair_read == null)
           pair_read = pending_reads[i];
       end
     end
@@ -551,7 +569,7 @@ class msv_tb_axi_memory;
     foreach (pending_reads[i]) begin
       if (!seen_ids[pending_reads[i].id]) begin
         seen_ids[pending_reads[i].id] = 1'b1;
-        if (pending_reads[i].ready_cycle <= cycle) candidates.push_back(pending_reads[i]);
+        if (read_ready(pending_reads[i])) candidates.push_back(pending_reads[i]);
       end
     end
     if (hold_read_error) begin
@@ -573,7 +591,7 @@ class msv_tb_axi_memory;
     foreach (pending_reads[i]) begin
       if (!seen_ids[pending_reads[i].id]) begin
         seen_ids[pending_reads[i].id] = 1'b1;
-        if (pending_reads[i].id != id && pending_reads[i].ready_cycle <= cycle &&
+        if (pending_reads[i].id != id && read_ready(pending_reads[i]) &&
             !(hold_read_error && pending_reads[i] == pair_read))
           return pending_reads[i];
       end
@@ -598,7 +616,7 @@ class msv_tb_axi_memory;
     end
     if (hold_read_error && burst == pair_read) burst = null;
     if (pair_release) burst = pair_read;
-    if (burst == null || burst.ready_cycle > cycle ||
+    if (burst == null || !read_ready(burst) ||
         (!pair_release && !chance(knobs.r_valid_percent))) begin
       vif.cb.rvalid <= 1'b0;
       return;
@@ -727,6 +745,8 @@ class msv_tb_axi_memory;
         burst.last_beat_cycle = cycle;
         burst.ready_cycle = cycle +
             longint'($urandom_range(knobs.write_latency_min, knobs.write_latency_max));
+        if (write_latency_at.exists(burst.addr))
+          burst.ready_cycle = cycle + longint'(write_latency_at[burst.addr]);
         responses.push_back(burst);
       end
     end

@@ -765,12 +765,373 @@ class msv_tb_test_read_interleave extends msv_tb_test;
   endtask
 endclass
 
+// Cycle of the BUS_ERROR interrupt against the failing handshake at the AXI port. The
+// specification counts no cycles from a response to IRQ_STATUS, so each test first measures
+// a record write error and holds every later write error to that delay. Every error must also
+// raise irq no later than one register after BUSERR_INFO shows its burst. IRQ_ENABLE holds
+// BUS_ERROR only, so irq is the registered image of that bit.
+class msv_tb_test_buserr_irq extends msv_tb_test_errors;
+  longint unsigned irq_rises[$];
+  longint unsigned irq_falls[$];
+  longint reference_delay = -1;
+
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Timebase of every edge that sees irq rise or fall
+  task watch_irq();
+    bit high;
+    high = 0;
+    forever begin
+      @(env.sys.cb);
+      if (env.sys.cb.irq === 1'b1 && !high) irq_rises.push_back(env.sys.cb.timebase_seen);
+      if (env.sys.cb.irq !== 1'b1 && high) irq_falls.push_back(env.sys.cb.timebase_seen);
+      high = (env.sys.cb.irq === 1'b1);
+    end
+  endtask
+
+  function longint first_rise_after(longint unsigned after_time);
+    foreach (irq_rises[i]) if (irq_rises[i] > after_time) return longint'(irq_rises[i]);
+    return -1;
+  endfunction
+
+  function int rises_after(longint unsigned after_time);
+    int count = 0;
+    foreach (irq_rises[i]) if (irq_rises[i] > after_time) count++;
+    return count;
+  endfunction
+
+  // A write of 1 to BUS_ERROR in the access phase at at_time or, with the APB busy, later
+  task clear_bus_error_at(longint unsigned at_time, output longint unsigned done_time);
+    bit [31:0] unused;
+    bit slverr;
+    int waits;
+    while (env.sys.cb.timebase_seen + 2 < at_time) @(env.sys.cb);
+    env.apb.transfer(1'b1, REG_IRQ_STATUS, 32'(1 << IRQ_BUS_ERROR), unused, slverr, waits, 1);
+    done_time = env.sys.cb.timebase_seen;
+  endtask
+
+  // BUSERR_INFO read back to back until it differs from old_info
+  task watch_capture(bit [31:0] old_info, longint unsigned limit, output longint unsigned seen_time,
+                     output bit [31:0] info);
+    longint unsigned start;
+    bit slverr;
+    int waits;
+    start = env.sys.cb.timebase_seen;
+    seen_time = 0;
+    forever begin
+      env.apb.transfer(1'b0, REG_BUSERR_INFO, '0, info, slverr, waits, 1);
+      if (info != old_info) begin
+        seen_time = env.sys.cb.timebase_seen;
+        return;
+      end
+      if (env.sys.cb.timebase_seen - start > limit) return;
+    end
+  endtask
+
+  // A descriptor with T = 0 gets PARAM_ERROR without running, so the lost record leaves every
+  // counter as it is and only the record write is on the bus
+  task measure_reference(int ring);
+    msv_tb_job job;
+    msv_tb_job jobs[$];
+    msv_tb_error_event seen;
+    longint unsigned slot;
+    longint rise;
+    longint unsigned clear_time;
+    longint unsigned capture_time;
+    bit [31:0] old_info;
+    bit [31:0] info;
+    job = env.fixed_job(8, 4, 1, 1, 4'b0000, ring);
+    job.t = 0;
+    job.expect_outcome(OUTCOME_PARAM_ERROR);
+    job.record_may_be_lost = 1;
+    slot = env.firmware.rings[ring].cring_base + 64 * env.firmware.rings[ring].cring_tail;
+    env.memory.add_error_region(slot, 64, RESP_SLVERR, 0, 1);
+    env.set_release(job, env.now() + env.earliest_lead());
+    jobs.push_back(job);
+    env.apb.read(REG_BUSERR_INFO, old_info);
+    env.firmware.post(jobs);
+    watch_capture(old_info, 20_000, capture_time, info);
+    env.wait_records(20_000);
+    repeat (100) @(env.sys.cb);
+    env.memory.error_regions.delete();
+
+    seen = latest_error(1);
+    if (seen == null || seen.addr != slot) begin
+      msv_tb_report::fail($sformatf("reference: no failed record write at %0h", slot));
+      return;
+    end
+    rise = first_rise_after(seen.timebase);
+    if (rise < 0) begin
+      msv_tb_report::fail("reference: no BUS_ERROR interrupt after a failed record write");
+      return;
+    end
+    reference_delay = rise - longint'(seen.timebase);
+    void'(check_rise("reference", seen.timebase, capture_time));
+    check_capture("reference", 3, ring, RESP_SLVERR, slot);
+    clear_bus_error_at(env.sys.cb.timebase_seen, clear_time);
+    repeat (10) @(env.sys.cb);
+    msv_tb_report::check(env.sys.cb.irq === 1'b0, "reference: irq still high after the clear");
+  endtask
+
+  // The first rise after the handshake at error_time, no later than the reference delay and no
+  // later than one edge after the capture was read (irq is one register behind IRQ_STATUS, and
+  // the read's own edge is known to one cycle, because the APB and the system clocking blocks
+  // sample on one edge in either order)
+  function longint check_rise(string what, longint unsigned error_time,
+                              longint unsigned capture_time, bit against_reference = 1);
+    longint rise;
+    rise = first_rise_after(error_time);
+    if (rise < 0) begin
+      msv_tb_report::fail($sformatf("%s: no BUS_ERROR interrupt by %0d cycles after the failed response",
+                                    what, env.sys.cb.timebase_seen - error_time));
+      return rise;
+    end
+    msv_tb_report::note($sformatf(
+                        "%s: irq rose %0d cycles after the failed response, capture read %0d cycles after it",
+                        what, rise - longint'(error_time), capture_time - error_time));
+    msv_tb_report::check(!against_reference || (reference_delay >= 0 &&
+                         rise - longint'(error_time) <= reference_delay), $sformatf(
+                         "%s: irq rose %0d cycles after the failed response, the record error's took %0d",
+                         what, rise - longint'(error_time), reference_delay));
+    msv_tb_report::check(capture_time > 0 && rise <= longint'(capture_time) + 2, $sformatf(
+                         "%s: irq rose at timebase %0h, BUSERR_INFO showed the burst at %0h",
+                         what, rise, capture_time));
+    return rise;
+  endfunction
+
+  // irq low from two edges after the clear to the end, with no second rise
+  function void check_stays_clear(string what, longint unsigned clear_time);
+    msv_tb_report::check(rises_after(clear_time) == 0, $sformatf(
+                         "%s: BUS_ERROR set %0d cycles after the clear, %0d times in all",
+                         what, (rises_after(clear_time) > 0) ?
+                         first_rise_after(clear_time) - longint'(clear_time) : 0,
+                         rises_after(clear_time)));
+    msv_tb_report::check(irq_falls.size() > 0 && irq_falls[$] > clear_time - 2 &&
+                         irq_falls[$] <= clear_time + 3 && env.sys.cb.irq === 1'b0,
+                         $sformatf("%s: irq did not fall after the clear at %0h and stay low",
+                                   what, clear_time));
+  endfunction
+
+  task check_status_clear(string what);
+    bit [31:0] status;
+    env.apb.read(REG_IRQ_STATUS, status);
+    msv_tb_report::check(!status[IRQ_BUS_ERROR], $sformatf(
+                         "%s: IRQ_STATUS %02h at the end, BUS_ERROR set after the clear", what, status));
+  endtask
+endclass
+
+// The specification's example: a SLVERR on the first channel row of a ring 2 job and a
+// DECERR on the Gram burst of a ring 0 job in one cycle X, the ring 2 job's last row held until
+// X + 300, and BUS_ERROR cleared at X + 10. One interrupt, set at X. Without the writer the
+// channel read error comes alone, as soon as the prefetch reads the first row.
+class msv_tb_test_buserr_irq_pair extends msv_tb_test_buserr_irq;
+  bit with_writer;
+
+  function new(msv_tb_env env, bit with_writer);
+    super.new(env);
+    this.with_writer = with_writer;
+    rings_used = 3;
+  endfunction
+
+  task body();
+    msv_tb_job writer;
+    msv_tb_job reader;
+    msv_tb_job jobs[$];
+    longint unsigned first_row;
+    longint unsigned last_row;
+    longint unsigned gram_finish;
+    longint unsigned error_cycle;
+    longint unsigned error_time;
+    longint unsigned capture_time;
+    longint unsigned clear_time;
+    longint rise;
+    bit [31:0] old_info;
+    bit [31:0] info;
+    bit last_row_waiting;
+    int pairs_before;
+    msv_tb_error_event read_error;
+    msv_tb_error_event write_error;
+    string what;
+    what = with_writer ? "read and write error in one cycle" : "channel read error";
+    env.apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_BUS_ERROR));
+    fork
+      watch_irq();
+    join_none
+    measure_reference(0);
+
+    reader = env.fixed_job(8, 4, 4, 2, 4'hf, 2);
+    first_row = reader.in_addr;
+    last_row = reader.in_addr + 7 * longint'(reader.in_stride);
+    env.memory.add_error_region(first_row, 32, RESP_SLVERR, 1, 0);
+    env.memory.hold_read(last_row);
+    reader.expect_outcome(OUTCOME_INPUT_BUS_ERROR);
+    env.schedule.clear();
+    if (with_writer) begin
+      writer = env.fixed_job(8, 4, 4, 2, 4'b1000, 0);
+      env.memory.add_error_region(writer.gram_addr, 32, RESP_DECERR, 0, 1);
+      writer.allowed_flags = 4'b0011;
+      jobs.push_back(writer);
+      place_earliest(jobs, env.now() + env.earliest_lead() + 200);
+      jobs.delete();
+      jobs.push_back(reader);
+      place_earliest(jobs, writer.release_time + 3000);
+      msv_tb_report::check(reader.release_time == writer.release_time + 3000, $sformatf(
+                           "%s: ring 2 release %0d cycles after ring 0, not 3000", what,
+                           reader.release_time - writer.release_time));
+      jobs.push_front(writer);
+      env.memory.knobs.pair_errors = 1;
+    end else begin
+      jobs.push_back(reader);
+      place_earliest(jobs, env.now() + env.earliest_lead() + 200);
+    end
+    env.apb.read(REG_BUSERR_INFO, old_info);
+    pairs_before = env.memory.paired_errors;
+    post_tracked(jobs);
+
+    // With the writer the read error waits for the Gram response, at the end of stage 1
+    if (with_writer) begin
+      gram_finish = writer.release_time + msv_tb_schedule::stage_latency(writer, 1);
+      env.time_generator.wait_until(gram_finish - 20);
+    end
+    watch_capture(old_info, 4000, capture_time, info);
+    read_error = latest_error(0);
+    write_error = latest_error(1);
+    if (with_writer) begin
+      msv_tb_report::check(env.memory.paired_errors == pairs_before + 1, $sformatf(
+                           "%s: the two errors did not meet in one cycle", what));
+    end
+    if (read_error == null || read_error.addr != first_row) begin
+      msv_tb_report::fail($sformatf("%s: no failed read of the first row %0h", what, first_row));
+      env.wait_records(last_finish(jobs) - env.now() + 20_000);
+      return;
+    end
+    error_cycle = read_error.cycle;
+    error_time = read_error.timebase;
+    last_row_waiting = 0;
+    foreach (env.memory.pending_reads[i]) begin
+      if (env.memory.pending_reads[i].addr == last_row) last_row_waiting = 1;
+    end
+    msv_tb_report::check(last_row_waiting, $sformatf(
+                         "%s: the last channel row was not outstanding at the error cycle", what));
+    env.memory.release_read(last_row, error_cycle + 300);
+    clear_bus_error_at(error_time + 10, clear_time);
+    msv_tb_report::note($sformatf(
+                        "%s: error at timebase %0h, last row due 300 cycles later, clear %0d cycles after the error",
+                        what, error_time, clear_time - error_time));
+    msv_tb_report::check(error_time + 300 < reader.release_time, $sformatf(
+                         "%s: the last row is due after the ring 2 release", what));
+
+    env.wait_records(last_finish(jobs) - env.now() + 20_000);
+    repeat (1000) @(env.sys.cb);
+    check_ledgers();
+
+    // The record error is a write response, so only the paired case is held to its delay
+    rise = check_rise(what, error_time, capture_time, with_writer);
+    msv_tb_report::check(rise < 0 || rise <= longint'(clear_time), $sformatf(
+                         "%s: BUS_ERROR was not set before the clear", what));
+    check_stays_clear(what, clear_time);
+    check_status_clear(what);
+    msv_tb_report::check(reader.done && reader.outcome == OUTCOME_INPUT_BUS_ERROR, $sformatf(
+                         "%s: ring 2 job %s outcome %0d", what, reader.describe(), reader.outcome));
+    if (with_writer) begin
+      msv_tb_report::check(writer.done && writer.outcome == OUTCOME_OK &&
+                           writer.flags[FLAG_WRITE_BUS_ERROR], $sformatf(
+                           "%s: ring 0 job %s without WRITE_BUS_ERROR", what, writer.describe()));
+      if (write_error != null) check_capture(what, 2, 0, RESP_DECERR, write_error.addr);
+    end else begin
+      check_capture(what, 1, 2, RESP_SLVERR, first_row);
+    end
+    env.memory.error_regions.delete();
+  endtask
+endclass
+
+// A U export in FP32 of four 16-beat bursts at WRITE_ALLOW 2000. Burst 1 is answered with
+// SLVERR 5 cycles after its last beat and the others 300 cycles after theirs, so BUS_ERROR
+// must come with burst 1, long before the export ends.
+class msv_tb_test_buserr_irq_export extends msv_tb_test_buserr_irq;
+  function new(msv_tb_env env);
+    super.new(env);
+  endfunction
+
+  task setup();
+    env.write_allow = 2000;
+  endtask
+
+  task body();
+    msv_tb_job job;
+    msv_tb_job jobs[$];
+    longint unsigned u_finish;
+    longint unsigned capture_time;
+    longint unsigned clear_time;
+    longint unsigned error_time;
+    longint rise;
+    bit [31:0] old_info;
+    bit [31:0] info;
+    msv_tb_error_event write_error;
+    string what;
+    what = "U export error on burst 1";
+    env.apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_BUS_ERROR));
+    fork
+      watch_irq();
+    join_none
+    measure_reference(0);
+
+    job = env.fixed_job(64, 4, 4, 2, 4'b0100, 0);
+    job.u_stride = 512;
+    job.u_addr = env.firmware.allocate(4 * 512, 4096);
+    for (int column = 0; column < 4; column++) begin
+      env.memory.write_latency_at[job.u_addr + 512 * column] = (column == 0) ? 5 : 300;
+    end
+    env.memory.add_error_region(job.u_addr, 32, RESP_SLVERR, 0, 1);
+    job.allowed_flags = 4'b0011;
+    msv_tb_report::check(msv_tb_schedule::export_bursts(job, 2) == 4, $sformatf(
+                         "%s: the U export has %0d bursts, not 4", what,
+                         msv_tb_schedule::export_bursts(job, 2)));
+
+    env.schedule.clear();
+    jobs.push_back(job);
+    place_earliest(jobs, env.now() + env.earliest_lead() + 200);
+    env.apb.read(REG_BUSERR_INFO, old_info);
+    post_tracked(jobs);
+
+    u_finish = job.release_time + msv_tb_schedule::stage_offset(job, 5) +
+        msv_tb_schedule::stage_latency(job, 5);
+    env.time_generator.wait_until(u_finish - 20);
+    watch_capture(old_info, 4000, capture_time, info);
+    write_error = latest_error(1);
+    if (write_error == null || write_error.addr != job.u_addr) begin
+      msv_tb_report::fail($sformatf("%s: no failed write at the first U burst %0h", what,
+                                    job.u_addr));
+      error_time = capture_time;
+    end else begin
+      error_time = write_error.timebase;
+    end
+    env.time_generator.wait_until(error_time + 10);
+    rise = check_rise(what, error_time, capture_time);
+    clear_bus_error_at(((rise > 0) ? longint'(rise) : longint'(error_time)) + 10, clear_time);
+
+    env.wait_records(last_finish(jobs) - env.now() + 20_000);
+    repeat (1000) @(env.sys.cb);
+    check_ledgers();
+    check_stays_clear(what, clear_time);
+    check_status_clear(what);
+    msv_tb_report::check(job.done && job.outcome == OUTCOME_OK && job.flags[FLAG_WRITE_BUS_ERROR],
+                         $sformatf("%s: %s without WRITE_BUS_ERROR", what, job.describe()));
+    if (write_error != null) check_capture(what, 2, 0, RESP_SLVERR, job.u_addr);
+    env.memory.error_regions.delete();
+  endtask
+endclass
+
 function automatic msv_tb_test create_error_test(string name, msv_tb_env env);
   msv_tb_test_overrun overrun;
   msv_tb_test_stall stall;
   msv_tb_test_bus_error_rings bus_error_rings;
   msv_tb_test_error_same_cycle error_same_cycle;
   msv_tb_test_read_interleave read_interleave;
+  msv_tb_test_buserr_irq_pair buserr_irq_pair;
+  msv_tb_test_buserr_irq_export buserr_irq_export;
   case (name)
     "overrun_gram": begin
       overrun = new(env, 0);
@@ -811,6 +1172,18 @@ function automatic msv_tb_test create_error_test(string name, msv_tb_env env);
     "read_interleave": begin
       read_interleave = new(env);
       return read_interleave;
+    end
+    "buserr_irq_pair": begin
+      buserr_irq_pair = new(env, 1);
+      return buserr_irq_pair;
+    end
+    "buserr_irq_read": begin
+      buserr_irq_pair = new(env, 0);
+      return buserr_irq_pair;
+    end
+    "buserr_irq_export": begin
+      buserr_irq_export = new(env);
+      return buserr_irq_export;
     end
     default: return create_drain_test(name, env);
   endcase
