@@ -64,6 +64,16 @@ mid-traffic. "Every build" here means the shipped ones. The ``k4``
 verification build (K_MAX 4, M_MAX 32) runs only ``single``, ``random``
 and ``latency``, in tier ``full``.
 
+The ``buserr_irq`` tests set IRQ_ENABLE to BUS_ERROR alone and start with
+a lost record (a PARAM_ERROR descriptor whose record write gets SLVERR).
+Every failing burst in them is timed against the Bus errors section of
+the interface specification: the burst is taken in the cycle after its
+failing handshake, and BUSERR_INFO and BUS_ERROR read new from the cycle
+after that. ``irq`` is one register later, so it is first sampled high
+three cycles after the handshake. A BUSERR_INFO read whose access phase
+comes earlier than two cycles after the handshake must still show the
+previous burst.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 47 20 15
@@ -314,27 +324,22 @@ and ``latency``, in tier ``full``.
    * - ``buserr_irq_pair``
      - The example of the Bus errors section. A Gram-only job on ring 0
        (M = 8, K = T = 4) and a job on ring 2 (M = 8, K = T = 4, every
-       export) released 3,000 cycles later, with IRQ_ENABLE holding
-       BUS_ERROR only. The memory answers the ring 2 job's first channel
-       row with SLVERR and the Gram burst with DECERR in one cycle X, holds
-       the ring 2 job's last row until X + 300, and firmware clears
-       BUS_ERROR at X + 10 (or at the first free APB cycle after it).
-       ``irq`` must rise once, no later after X than it rose after a failed
-       record write at the start of the test and no later than one edge
-       after BUSERR_INFO is read with the new burst, then fall after the
-       clear and stay low to the end. The ring 2 job gets INPUT_BUS_ERROR,
-       the ring 0 job WRITE_BUS_ERROR, and BUSERR_INFO holds source 2, ring
-       0 and response 3. Markers checked.
+       export) released 3,000 cycles later. The memory answers the ring 2
+       job's first channel row with SLVERR and the Gram burst with DECERR
+       in one cycle X, holds the ring 2 job's last row until X + 300, and
+       firmware clears BUS_ERROR at X + 10 (or at the first free APB cycle
+       after it). ``irq`` must rise once, three cycles after X, and stay
+       low from the clear to the end. The ring 2 job gets INPUT_BUS_ERROR,
+       the ring 0 job WRITE_BUS_ERROR, and BUSERR_INFO holds source 2,
+       ring 0 and response 3. Markers checked.
      - ``read_error_response``, ``write_error_response``,
        ``outcome_input_bus_error``, ``flag_write_bus_error``
      - 
    * - ``buserr_irq_read``
      - The ring 2 job of ``buserr_irq_pair`` alone, so its SLVERR on the
-       first row is the only error. ``irq`` must rise no later than one
-       edge after BUSERR_INFO shows the row, before the clear 10 cycles
-       after the error and long before the last row, which is held for 300
-       cycles, and must stay low after the clear. BUSERR_INFO holds source
-       1, ring 2 and response 2.
+       first row is the only error and comes as soon as the prefetch reads
+       it. The same checks, with BUSERR_INFO holding source 1, ring 2 and
+       response 2.
      - ``read_error_response``, ``outcome_input_bus_error``
      - 
    * - ``buserr_irq_export``
@@ -342,11 +347,10 @@ and ``latency``, in tier ``full``.
        FP32 at a 4 KB-aligned ``u_addr`` with ``u_stride`` 512, so four
        16-beat bursts. Burst 1 is answered with SLVERR 5 cycles after its
        last beat and the others 300 cycles after theirs. ``irq`` must rise
-       within the delay of a failed record write measured at the start of
-       the test and no later than one edge after BUSERR_INFO shows burst
-       1, and after a clear 10 cycles later it must not rise again at the
-       export's end. The record carries WRITE_BUS_ERROR and no
-       WRITE_OVERRUN, and bursts 2 to 4 are exact.
+       three cycles after burst 1's response, and after a clear 10 cycles
+       later it must not rise again at the export's end. The record
+       carries WRITE_BUS_ERROR and no WRITE_OVERRUN, and bursts 2 to 4 are
+       exact.
      - ``write_error_response``, ``flag_write_bus_error``
      - 
    * - ``read_interleave``

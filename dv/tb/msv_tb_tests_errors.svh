@@ -765,15 +765,14 @@ class msv_tb_test_read_interleave extends msv_tb_test;
   endtask
 endclass
 
-// Cycle of the BUS_ERROR interrupt against the failing handshake at the AXI port. The
-// specification counts no cycles from a response to IRQ_STATUS, so each test first measures
-// a record write error and holds every later write error to that delay. Every error must also
-// raise irq no later than one register after BUSERR_INFO shows its burst. IRQ_ENABLE holds
-// BUS_ERROR only, so irq is the registered image of that bit.
+// Cycle of the BUS_ERROR interrupt against the failing handshake at the AXI port. A failing
+// burst is taken in the cycle after its handshake, and BUSERR_INFO and BUS_ERROR read new from
+// the cycle after that. IRQ_ENABLE holds BUS_ERROR only, so irq, one register behind the bit,
+// is first sampled high three cycles after the handshake.
 class msv_tb_test_buserr_irq extends msv_tb_test_errors;
   longint unsigned irq_rises[$];
   longint unsigned irq_falls[$];
-  longint reference_delay = -1;
+  localparam int IRQ_DELAY = 3;
 
   function new(msv_tb_env env);
     super.new(env);
@@ -830,14 +829,13 @@ class msv_tb_test_buserr_irq extends msv_tb_test_errors;
     end
   endtask
 
-  // A descriptor with T = 0 gets PARAM_ERROR without running, so the lost record leaves every
-  // counter as it is and only the record write is on the bus
-  task measure_reference(int ring);
+  // A record write error first. A descriptor with T = 0 gets PARAM_ERROR without running, so
+  // the lost record leaves every counter as it is and only the record write is on the bus.
+  task check_record_error(int ring);
     msv_tb_job job;
     msv_tb_job jobs[$];
     msv_tb_error_event seen;
     longint unsigned slot;
-    longint rise;
     longint unsigned clear_time;
     longint unsigned capture_time;
     bit [31:0] old_info;
@@ -859,28 +857,20 @@ class msv_tb_test_buserr_irq extends msv_tb_test_errors;
 
     seen = latest_error(1);
     if (seen == null || seen.addr != slot) begin
-      msv_tb_report::fail($sformatf("reference: no failed record write at %0h", slot));
+      msv_tb_report::fail($sformatf("record error: no failed record write at %0h", slot));
       return;
     end
-    rise = first_rise_after(seen.timebase);
-    if (rise < 0) begin
-      msv_tb_report::fail("reference: no BUS_ERROR interrupt after a failed record write");
-      return;
-    end
-    reference_delay = rise - longint'(seen.timebase);
-    void'(check_rise("reference", seen.timebase, capture_time));
-    check_capture("reference", 3, ring, RESP_SLVERR, slot);
+    void'(check_rise("record error", seen.timebase, capture_time));
+    check_capture("record error", 3, ring, RESP_SLVERR, slot);
     clear_bus_error_at(env.sys.cb.timebase_seen, clear_time);
     repeat (10) @(env.sys.cb);
-    msv_tb_report::check(env.sys.cb.irq === 1'b0, "reference: irq still high after the clear");
+    msv_tb_report::check(env.sys.cb.irq === 1'b0, "record error: irq still high after the clear");
   endtask
 
-  // The first rise after the handshake at error_time, no later than the reference delay and no
-  // later than one edge after the capture was read (irq is one register behind IRQ_STATUS, and
-  // the read's own edge is known to one cycle, because the APB and the system clocking blocks
-  // sample on one edge in either order)
+  // The first rise after the handshake at error_time, and the first BUSERR_INFO read that shows
+  // the burst, whose access phase is at capture_time
   function longint check_rise(string what, longint unsigned error_time,
-                              longint unsigned capture_time, bit against_reference = 1);
+                              longint unsigned capture_time);
     longint rise;
     rise = first_rise_after(error_time);
     if (rise < 0) begin
@@ -891,13 +881,12 @@ class msv_tb_test_buserr_irq extends msv_tb_test_errors;
     msv_tb_report::note($sformatf(
                         "%s: irq rose %0d cycles after the failed response, capture read %0d cycles after it",
                         what, rise - longint'(error_time), capture_time - error_time));
-    msv_tb_report::check(!against_reference || (reference_delay >= 0 &&
-                         rise - longint'(error_time) <= reference_delay), $sformatf(
-                         "%s: irq rose %0d cycles after the failed response, the record error's took %0d",
-                         what, rise - longint'(error_time), reference_delay));
-    msv_tb_report::check(capture_time > 0 && rise <= longint'(capture_time) + 2, $sformatf(
-                         "%s: irq rose at timebase %0h, BUSERR_INFO showed the burst at %0h",
-                         what, rise, capture_time));
+    msv_tb_report::check(rise == longint'(error_time) + IRQ_DELAY, $sformatf(
+                         "%s: irq rose %0d cycles after the failed response, expected %0d",
+                         what, rise - longint'(error_time), IRQ_DELAY));
+    msv_tb_report::check(capture_time >= error_time + 2 && rise <= longint'(capture_time) + 1,
+                         $sformatf("%s: BUSERR_INFO first read with the burst %0d cycles after the failed response, irq rose %0d cycles after it",
+                                   what, capture_time - error_time, rise - longint'(error_time)));
     return rise;
   endfunction
 
@@ -959,7 +948,7 @@ class msv_tb_test_buserr_irq_pair extends msv_tb_test_buserr_irq;
     fork
       watch_irq();
     join_none
-    measure_reference(0);
+    check_record_error(0);
 
     reader = env.fixed_job(8, 4, 4, 2, 4'hf, 2);
     first_row = reader.in_addr;
@@ -1027,8 +1016,7 @@ class msv_tb_test_buserr_irq_pair extends msv_tb_test_buserr_irq;
     repeat (1000) @(env.sys.cb);
     check_ledgers();
 
-    // The record error is a write response, so only the paired case is held to its delay
-    rise = check_rise(what, error_time, capture_time, with_writer);
+    rise = check_rise(what, error_time, capture_time);
     msv_tb_report::check(rise < 0 || rise <= longint'(clear_time), $sformatf(
                          "%s: BUS_ERROR was not set before the clear", what));
     check_stays_clear(what, clear_time);
@@ -1076,7 +1064,7 @@ class msv_tb_test_buserr_irq_export extends msv_tb_test_buserr_irq;
     fork
       watch_irq();
     join_none
-    measure_reference(0);
+    check_record_error(0);
 
     job = env.fixed_job(64, 4, 4, 2, 4'b0100, 0);
     job.u_stride = 512;
