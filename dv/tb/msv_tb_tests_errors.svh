@@ -890,6 +890,17 @@ class msv_tb_test_buserr_irq extends msv_tb_test_errors;
     return rise;
   endfunction
 
+  task wait_issued(longint unsigned addr, longint unsigned not_after);
+    bit issued;
+    issued = 0;
+    while (!issued && env.now() < not_after) begin
+      @(env.sys.cb);
+      foreach (env.memory.pending_reads[i]) begin
+        if (env.memory.pending_reads[i].addr == addr) issued = 1;
+      end
+    end
+  endtask
+
   // irq low from two edges after the clear to the end, with no second rise
   function void check_stays_clear(string what, longint unsigned clear_time);
     msv_tb_report::check(rises_after(clear_time) == 0, $sformatf(
@@ -977,12 +988,17 @@ class msv_tb_test_buserr_irq_pair extends msv_tb_test_buserr_irq;
     end
     env.apb.read(REG_BUSERR_INFO, old_info);
     pairs_before = env.memory.paired_errors;
+    if (!with_writer) env.memory.hold_read(first_row);
     post_tracked(jobs);
 
-    // With the writer the read error waits for the Gram response, at the end of stage 1
+    // With the writer the read error waits for the Gram response, at the end of stage 1. Alone
+    // it waits until the last row has been issued.
     if (with_writer) begin
       gram_finish = writer.release_time + msv_tb_schedule::stage_latency(writer, 1);
       env.time_generator.wait_until(gram_finish - 20);
+    end else begin
+      wait_issued(last_row, reader.release_time - 400);
+      env.memory.release_read(first_row, env.memory.cycle + 1);
     end
     watch_capture(old_info, 4000, capture_time, info);
     read_error = latest_error(0);
