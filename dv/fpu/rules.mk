@@ -28,8 +28,10 @@ $(FPU_BUILD)/ram/tb_ram: $(FPU_RTL) $(FPU_CHECKERS) dv/fpu/tb_ram.sv
 fpu-test: $(FPU_BUILD)/vectors/stamp $(FPU_BUILD)/tb/tb_fpu $(FPU_BUILD)/ram/tb_ram
 	$(FPU_BUILD)/ram/tb_ram +verilator+seed+7 +verilator+rand+reset+2 > $(FPU_BUILD)/ram/run.log 2>&1; \
 	  status=$$?; cat $(FPU_BUILD)/ram/run.log; test $$status -eq 0
-	@grep -q "read and write of address 5 in one cycle" $(FPU_BUILD)/ram/run.log || \
-	  { echo "ram: collision warning did not fire"; exit 1; }
+	$(FPU_BUILD)/ram/tb_ram +verilator+seed+7 +verilator+rand+reset+2 +COLLIDE \
+	  > $(FPU_BUILD)/ram/collide.log 2>&1; status=$$?; cat $(FPU_BUILD)/ram/collide.log; \
+	  test $$status -ne 0 && grep -q "a_no_collision.*read and write of address 5 in one cycle" \
+	    $(FPU_BUILD)/ram/collide.log || { echo "ram: collision did not fail the run"; exit 1; }
 	$(FPU_BUILD)/tb/tb_fpu +verilator+seed+7 +verilator+rand+reset+2
 
 fpu-lint:

@@ -351,7 +351,7 @@ module tb_ram;
     sync_done = 1'b1;
   end
 
-  // Same-address read and write: old word back, and the checker warns
+  // Same-address read and write, only with +COLLIDE. The checker must stop that run.
   logic collide_wr_en = 1'b0;
   logic collide_rd_en = 1'b0;
   logic [3:0] collide_addr = '0;
@@ -374,17 +374,20 @@ module tb_ram;
   );
 
   initial begin
-    @(negedge clk);
-    collide_addr = 4'd5;
-    collide_wr_data = 8'h3c;
-    collide_wr_en = 1'b1;
-    @(negedge clk);
-    collide_wr_data = 8'hc3;
-    collide_rd_en   = 1'b1;
-    @(negedge clk);
-    collide_wr_en = 1'b0;
-    collide_rd_en = 1'b0;
-    if (collide_rd_data !== 8'h3c) collide_errors++;
+    if ($test$plusargs("COLLIDE")) begin
+      @(negedge clk);
+      collide_addr = 4'd5;
+      collide_wr_data = 8'h3c;
+      collide_wr_en = 1'b1;
+      @(negedge clk);
+      collide_wr_data = 8'hc3;
+      collide_rd_en   = 1'b1;
+      @(negedge clk);
+      collide_wr_en = 1'b0;
+      collide_rd_en = 1'b0;
+      $display("collision: run went on past the checker");
+      collide_errors++;
+    end
     collide_done = 1'b1;
   end
 
@@ -402,8 +405,6 @@ module tb_ram;
     end
     passed += sync_checks - sync_errors;
     failed += sync_errors;
-    $display("collision: 1 check, %0d errors", collide_errors);
-    passed += 1 - collide_errors;
     failed += collide_errors;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "RAM test failed");

@@ -31,11 +31,11 @@ module msv_ram_chk #(
   assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH))
   else $error("%m: RAM read address %0d out of range", rd_addr);
 
-  // Same-address read and write return the old word in the behavioral model,
-  // but the fakeregfile macros do not state it, so we warn instead of failing.
+  // The flop model returns the old word when an address is read and written in one cycle,
+  // but the fakeram and fakeregfile macros leave that word undefined, so a collision fails.
   a_no_collision :
   assert property (@(posedge clk) !(wr_en && rd_en && (wr_addr == rd_addr)))
-  else $warning("%m: read and write of address %0d in one cycle", rd_addr);
+  else $error("%m: read and write of address %0d in one cycle", rd_addr);
 
 endmodule
 
