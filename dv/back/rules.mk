@@ -3,7 +3,7 @@ BACK_BUILD := build/back
 BACK_SEED ?= 1
 BACK_RTL := rtl/msv_pkg.sv rtl/msv_sched_pkg.sv $(shell cat rtl/fpu/files.f) \
   $(shell cat rtl/back/files.f)
-BACK_CHK := rtl/back/msv_back_chk.sv
+BACK_CHK := rtl/back/msv_back_chk.sv rtl/common/msv_ram_chk.sv
 BACK_MODEL_SRCS := $(addprefix dv/model/,msv_fp.c msv_model.c msv_model_ub.c msv_model_hh.c \
   msv_model_dc.c msv_model_back.c msv_dpi.c)
 BACK_CFLAGS := -ffp-contract=off -fno-math-errno -I$(abspath dv/model)

@@ -5,7 +5,8 @@ DMA_VERILATOR ?= verilator
 DMA_SLANG ?= slang
 DMA_RTL := rtl/msv_pkg.sv $(shell cat rtl/ctrl/dma_files.f)
 DMA_RAMS := rtl/common/msv_ram_1r1w.sv rtl/common/msv_ram_1r1w_tiled.sv
-DMA_CHK := rtl/ctrl/msv_dma_chk.sv rtl/ctrl/msv_dma_fifo_chk.sv rtl/ctrl/msv_xbuf_chk.sv
+DMA_CHK := rtl/ctrl/msv_dma_chk.sv rtl/ctrl/msv_dma_fifo_chk.sv rtl/ctrl/msv_xbuf_chk.sv \
+  rtl/common/msv_ram_chk.sv
 DMA_TB := dv/dma/dma_tb_mem.sv dv/dma/tb_dma.sv
 DMA_TB_INC := dv/dma/tb_dma_tests.svh dv/dma/tb_dma_seq.svh dv/dma/tb_dma_first_segment.svh
 
