@@ -249,20 +249,19 @@ were measured with them.
 Measured with `make synth-netlist UNIT=<operator>` and `make synth-abstract
 UNIT=<operator>` (the operator level of `make synth-hier`), speed ABC script,
 synthesized netlist after the port buffers and the buffering of `hier.tcl`.
-The netlists were synthesized at commit b183a18 and timed again at commit
-b955d07, whose operator RTL is the same. Slack in ps, area in µm² from the
-Liberty cell areas.
+The rows are from `make synth-hier` at commit 91d9b34. Slack in ps, area in
+µm² from the Liberty cell areas.
 
 | Operator | Latency | Cells | Area | WC setup | WC hold | BC setup | BC hold | Target | Commit |
 |---|---|---|---|---|---|---|---|---|---|
-| `msv_fp_add` | 2 | 2,110 | 237 | 1178.7 | 46.3 | 2002.6 | 33.6 | `synth-abstract` | b955d07 |
-| `msv_fp_mul` | 2 | 4,458 | 538 | 1204.6 | 44.8 | 1992.8 | 33.3 | `synth-abstract` | b955d07 |
-| `msv_fp_cmac` | 6 | 23,871 | 2,855 | 609.5 | 46.4 | 1731.1 | 45.5 | `synth-abstract` | b955d07 |
-| `msv_fp_div` | 8 | 9,573 | 1,230 | 893.3 | 38.2 | 2021.0 | 30.8 | `synth-abstract` | b955d07 |
-| `msv_fp_recip` | 8 | 9,542 | 1,229 | 878.6 | 38.2 | 2021.1 | 30.8 | `synth-abstract` | b955d07 |
-| `msv_fp_sqrt` | 8 | 8,749 | 1,100 | 710.7 | 38.2 | 1949.0 | 30.8 | `synth-abstract` | b955d07 |
-| `msv_fp_i2f` | 2 | 1,312 | 154 | 2083.0 | 38.2 | 2417.2 | 30.8 | `synth-abstract` | b955d07 |
-| `msv_fp_f2i16` | 2 | 616 | 74 | 2094.8 | 46.0 | 2421.5 | 33.5 | `synth-abstract` | b955d07 |
+| `msv_fp_add` | 2 | 2,110 | 237 | 1178.7 | 46.3 | 2002.6 | 33.6 | `synth-abstract` | 91d9b34 |
+| `msv_fp_mul` | 2 | 4,458 | 538 | 1204.6 | 44.8 | 1992.8 | 33.3 | `synth-abstract` | 91d9b34 |
+| `msv_fp_cmac` | 6 | 23,871 | 2,855 | 609.5 | 46.4 | 1731.1 | 45.5 | `synth-abstract` | 91d9b34 |
+| `msv_fp_div` | 8 | 9,573 | 1,230 | 893.3 | 38.2 | 2021.0 | 30.8 | `synth-abstract` | 91d9b34 |
+| `msv_fp_recip` | 8 | 9,542 | 1,229 | 878.6 | 38.2 | 2021.1 | 30.8 | `synth-abstract` | 91d9b34 |
+| `msv_fp_sqrt` | 8 | 8,749 | 1,100 | 710.7 | 38.2 | 1949.0 | 30.8 | `synth-abstract` | 91d9b34 |
+| `msv_fp_i2f` | 2 | 1,312 | 154 | 2083.0 | 38.2 | 2417.2 | 30.8 | `synth-abstract` | 91d9b34 |
+| `msv_fp_f2i16` | 2 | 616 | 74 | 2094.8 | 46.0 | 2421.5 | 33.5 | `synth-abstract` | 91d9b34 |
 
 Every operator meets 3 ns at both corners. These figures are on the
 synthesized netlist and lie below those of the floorplanned netlist that
@@ -282,26 +281,22 @@ Slack is in ps and area in µm² including macros. WC is the slow corner and BC
 the fast one, and the target is positive setup slack at both corners at
 3,000 ps. Every row comes from `make synth-netlist UNIT=<block>
 ABC_AREA=<0 or 1>` and `make synth-abstract UNIT=<block>` (the block level of
-`make synth-hier`). The rows of commit b955d07 are the netlists of the
-earlier runs timed again with the port buffers of `hier.tcl`. Those of the
-three D&C lanes were synthesized at commit 6600b51 (msv_dcvec_lane,
-msv_dc_lane_ops) and 29d35fd (msv_dcsec_lane), the others at commit
-b183a18, and the RTL of every block is the same at commit b955d07.
+`make synth-hier`), here from `make synth-hier` at commit 91d9b34.
 msv_dcvec_lane and msv_hh_store are mapped with the speed ABC script, the rest
 with the area script. The cell counts leave out the macros.
 
 | Block | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
 |---|---|---|---|---|---|---|---|---|---|
-| msv_dcsec_lane (32 per engine) | 23,694 | 2,512 | 0 | 1427.0 | 44.9 | 1931.2 | 33.1 | `synth-abstract` | b955d07 |
-| msv_dcvec_lane (32 per engine) | 87,659 | 8,915 | 3 | 1497.7 | 61.1 | 1996.3 | 18.4 | `synth-abstract` | b955d07 |
-| msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 38.2 | 1870.1 | 30.8 | `synth-abstract` | b955d07 |
-| msv_hh_lane (32) | 72,015 | 7,993 | 0 | 952.5 | 38.2 | 1865.3 | 30.8 | `synth-abstract` | b955d07 |
-| msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 38.2 | 1880.9 | 30.8 | `synth-abstract` | b955d07 |
-| msv_hh_store | 81,978 | 19,977 | 128 | 1967.4 | 75.4 | 2317.5 | 29.4 | `synth-abstract` | b955d07 |
-| msv_back_lane (32) | 57,569 | 6,746 | 0 | 1138.6 | 38.2 | 1951.0 | 30.8 | `synth-abstract` | b955d07 |
-| msv_back_sort | 104,053 | 12,233 | 0 | 1558.2 | 38.2 | 2159.1 | 30.8 | `synth-abstract` | b955d07 |
-| msv_back_store | 62,144 | 12,173 | 64 | 2005.9 | 65.9 | 2219.5 | 23.0 | `synth-abstract` | b955d07 |
-| msv_gram_lane (64) | 19,351 | 2,049 | 0 | 1816.7 | 104.8 | 2436.5 | 51.4 | `synth-abstract` | b955d07 |
+| msv_dcsec_lane (32 per engine) | 23,694 | 2,512 | 0 | 1427.0 | 44.9 | 1931.2 | 33.1 | `synth-abstract` | 91d9b34 |
+| msv_dcvec_lane (32 per engine) | 87,659 | 8,915 | 3 | 1497.7 | 61.1 | 1996.3 | 18.4 | `synth-abstract` | 91d9b34 |
+| msv_dc_lane_ops (32 per engine) | 43,371 | 4,946 | 0 | 878.6 | 38.2 | 1870.1 | 30.8 | `synth-abstract` | 91d9b34 |
+| msv_hh_lane (32) | 72,015 | 7,993 | 0 | 952.5 | 38.2 | 1865.3 | 30.8 | `synth-abstract` | 91d9b34 |
+| msv_hh_scalar | 92,009 | 11,069 | 0 | 826.4 | 38.2 | 1880.9 | 30.8 | `synth-abstract` | 91d9b34 |
+| msv_hh_store | 81,978 | 19,977 | 128 | 1967.4 | 75.4 | 2317.5 | 29.4 | `synth-abstract` | 91d9b34 |
+| msv_back_lane (32) | 57,569 | 6,746 | 0 | 1138.6 | 38.2 | 1951.0 | 30.8 | `synth-abstract` | 91d9b34 |
+| msv_back_sort | 104,053 | 12,233 | 0 | 1558.2 | 38.2 | 2159.1 | 30.8 | `synth-abstract` | 91d9b34 |
+| msv_back_store | 62,144 | 12,173 | 64 | 2005.9 | 65.9 | 2219.5 | 23.0 | `synth-abstract` | 91d9b34 |
+| msv_gram_lane (64) | 19,351 | 2,049 | 0 | 1816.7 | 104.8 | 2436.5 | 51.4 | `synth-abstract` | 91d9b34 |
 
 Every block meets 3 ns at both corners on its own. The input-to-macro
 hold paths of the stores, which missed by 20 ps without a gate in front of
@@ -329,28 +324,26 @@ and area of a unit over abstracts include its blocks. The U export buffer
 stays in the netlist of msv_top. Its row is from `make synth UNIT=msv_xbuf
 SYN_STAGE=synth ABC_AREA=1`, and its cell count includes the macros.
 
-The rows of commit b955d07 are timed with the port buffers of `hier.tcl`.
-msv_cmd was synthesized again for them, because commit 3651cdc changed
-its admission block and schedule calculator (a register for TRUNC_FRAC and
-a lead margin of 79 cycles), and it now has 480 cells fewer. The other
-units reuse their earlier netlists (`SYN_REUSE_NETLIST=1` for the units
-over abstracts), synthesized at commit bfefd18 (msv_chbuf, msv_dma) or
-b183a18, whose RTL of these units is that of commit b955d07. The U builder
-tree now accepts four leaves, but that changes only its elaboration check,
-so the msv_ubuild netlist of the default build is the same.
+The rows of commit 91d9b34 are from `make synth-hier` on that commit. Against
+commit b955d07, msv_cmd has 350 cells and 65 µm² more and 46.4 ps more
+slow-corner slack (section msv_cmd by sub-block). msv_back and msv_ubuild,
+whose write word enables are reset since commit 9ff5d35, have 13 and 527
+cells fewer, msv_back has 807.9 ps of slow-corner setup slack instead of
+797.3 ps, and msv_ubuild 67.0 ps of slow-corner hold instead of 71.9 ps. The
+other units came out the same.
 
 | Unit | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
 |---|---|---|---|---|---|---|---|---|---|
-| msv_regs | 8,151 | 1,042 | 0 | 1806.9 | 52.8 | 2124.9 | 38.9 | `synth-abstract` | b955d07 |
-| msv_reflstore | 4,606 | 9,292 | 32 | 2256.5 | 67.6 | 2399.0 | 25.9 | `synth-abstract` | b955d07 |
-| msv_chbuf | 74,685 | 58,600 | 32 | 2286.5 | 44.0 | 2485.0 | 30.9 | `synth-abstract` | b955d07 |
-| msv_dma | 70,788 | 9,735 | 0 | 1246.4 | 50.8 | 1997.9 | 35.6 | `synth-abstract` | b955d07 |
-| msv_cmd | 129,408 | 16,898 | 0 | 895.8 | 41.6 | 1713.4 | 28.8 | `synth-abstract` | b955d07 |
+| msv_regs | 8,151 | 1,042 | 0 | 1806.9 | 52.8 | 2124.9 | 38.9 | `synth-abstract` | 91d9b34 |
+| msv_reflstore | 4,606 | 9,292 | 32 | 2256.5 | 67.6 | 2399.0 | 25.9 | `synth-abstract` | 91d9b34 |
+| msv_chbuf | 74,685 | 58,600 | 32 | 2286.5 | 44.0 | 2485.0 | 30.9 | `synth-abstract` | 91d9b34 |
+| msv_dma | 70,788 | 9,735 | 0 | 1246.4 | 50.8 | 1997.9 | 35.6 | `synth-abstract` | 91d9b34 |
+| msv_cmd | 129,758 | 16,963 | 0 | 942.2 | 41.6 | 1723.8 | 33.8 | `synth-abstract` | 91d9b34 |
 | msv_xbuf, U export (4,096 words) | 10,155 | 18,757 | 64 | 2271.6 | -20.0 | 2412.3 | -20.0 | `synth` | 7fc9d0b |
-| msv_gram, over abstracts | 1,304,907 | 139,397 | 0 | 2015.0 | 38.2 | 2370.5 | 30.8 | `synth-abstract ABSTRACTS=1` | b955d07 |
-| msv_hh, over abstracts | 2,637,076 | 304,851 | 128 | 554.3 | 66.9 | 1824.5 | 33.1 | `synth-abstract ABSTRACTS=1` | b955d07 |
-| msv_back, over abstracts | 2,489,922 | 297,383 | 64 | 797.3 | 71.4 | 1955.5 | 32.7 | `synth-abstract ABSTRACTS=1` | b955d07 |
-| msv_ubuild, over abstracts | 1,083,635 | 146,238 | 64 | 448.4 | 71.9 | 1774.0 | 10.4 | `synth-abstract ABSTRACTS=1` | b955d07 |
+| msv_gram, over abstracts | 1,304,907 | 139,397 | 0 | 2015.0 | 38.2 | 2370.5 | 30.8 | `synth-abstract ABSTRACTS=1` | 91d9b34 |
+| msv_hh, over abstracts | 2,637,076 | 304,851 | 128 | 554.3 | 66.9 | 1824.5 | 33.1 | `synth-abstract ABSTRACTS=1` | 91d9b34 |
+| msv_back, over abstracts | 2,489,909 | 297,382 | 64 | 807.9 | 71.4 | 1955.5 | 32.7 | `synth-abstract ABSTRACTS=1` | 91d9b34 |
+| msv_ubuild, over abstracts | 1,083,108 | 146,224 | 64 | 448.4 | 67.0 | 1774.0 | 10.4 | `synth-abstract ABSTRACTS=1` | 91d9b34 |
 
 Every unit meets 3 ns at both corners on its own. msv_gram, msv_hh and
 msv_back are timed over abstracts, with every path between their blocks
@@ -360,7 +353,7 @@ timed at the unit. Their worst paths at both corners:
 |---|---|---|---|
 | msv_gram | job input `cmd_gram_job[73]` | job decode | job entry register `entries[9]` |
 | msv_hh | job size register `job_k[0]` | job size decode | lane 0's `first_op[0]`, whose abstract needs 1,748 ps of setup |
-| msv_back | job size register `job_k[4]` | job size decode, then lane 4's combinational arc to `out_leaf[59]` (192 ps) | leaf adder 2 of the lane tree (`u_tree.g_level[0].g_node[2].u_add_im`), 1,521 ps of setup |
+| msv_back | job size register `job_k[2]` | job size decode, then lane 26's combinational arc to `out_leaf[59]` (192 ps) | leaf adder 13 of the lane tree (`u_tree.g_level[0].g_node[13].u_add_im`), 1,521 ps of setup |
 
 The msv_gram path is the one the kept-block run found (2,046.1 ps there,
 2,015.0 ps now with the port buffers), so no path between a Gram lane and
@@ -372,14 +365,10 @@ The worst path of msv_dma runs from the export abort mask
 (`cmd_dma_exp_abort_banks[4]`) into the write scheduler's entries at both
 corners, through 39 gates, as it did at commit b183a18 (1,257.7 ps) before
 a column-first export set up its first column when the request is taken.
-At commit b183a18 the worst path of msv_cmd ran through the schedule
-calculator, which evaluated the five latency functions in one cycle
-(`u_admit.u_calc.desc_s1` to `lat_s2`, 637.5 ps at the slow corner, 143,149
-cells). The calculator now takes 14 cycles a head over a constant table per
-K (section msv_cmd by sub-block), and the worst path of msv_cmd is the
-timebase passed through to the register block (`timebase[36]` to
-`cmd_regs_stat[34]`, 42 gates with the port buffers), a path between two ports that the 300 ps
-budgets on both ends dominate. msv_chbuf has 190 cells fewer since the
+The worst path of msv_cmd is the timebase passed through to the register
+block (`timebase[38]` to `cmd_regs_stat[34]`, 41 gates with the port
+buffers), a path between two ports that the 300 ps budgets on both ends
+dominate. msv_chbuf has 190 cells fewer since the
 slice of a row to K_MAX × 32 bits moved in front of its read data
 registers, although at the default build the slice keeps all 1,024 bits
 of the row. Its worst path runs from the write valid into the chip enable (`ce_in`)
@@ -398,44 +387,65 @@ through one buffer into the write data of a `fakeregfile_64x64`.
 
 ### msv_cmd by sub-block
 
-The figures per sub-block come from the same run with the hierarchy kept,
-`make synth UNIT=msv_cmd SYN_STAGE=synth ABC_AREA=1 SYN_HIER=1`, whose
-statistics list each sub-block's own cells and area
-(`build/syn/default/msv_cmd/reports/asap7/msv_cmd/base/synth_stat.txt`).
-Nothing is optimized across the sub-block boundaries in such a run, so its
-total lies above the flattened figure of the table above. msv_cmd_admit and msv_cmd_jobs are given without the sub-block they
-contain (msv_cmd_calc and msv_cmd_exports). Before is commit b183a18, whose
-msv_cmd RTL is that of 32db3d6. After is the RTL of commit 61e85b1, where
-the schedule calculator takes 14 cycles a head over a constant table per K
-and one multiply-accumulate. The hierarchical after run was made on that
-RTL before one constant function of the calculator was reformatted, which
-changes no table value. Area in µm². Flattened, msv_cmd went from 143,149 cells and
-18,581 µm² (commit 32db3d6, table above) to 129,888 cells and 16,984 µm²
-(commit 61e85b1, `make synth UNIT=msv_cmd SYN_STAGE=synth ABC_AREA=1`),
-1,597 µm² or 8.6 % less.
+The sub-blocks of msv_cmd are sized in a run with the hierarchy kept, `make
+synth UNIT=msv_cmd SYN_STAGE=synth ABC_AREA=1 SYN_HIER=1
+SYN_DIR=build/syn/default-subblocks`, whose statistics list each
+sub-block's own cells and area (`reports/asap7/msv_cmd/base/synth_stat.txt`
+in the run's folder). Such a run needs a `SYN_DIR` of its own, because its
+folder has the name of the flattened run's, and the flow takes a netlist
+already there as up to date. Nothing is optimized across the sub-block
+boundaries, so the total lies above the flattened figure of the table above.
+msv_cmd_admit and msv_cmd_jobs are given without the sub-block they contain
+(msv_cmd_calc and msv_cmd_exports). Area in µm².
 
-| Sub-block | Cells before | Area before | Cells after | Area after |
+| Sub-block | Cells, 55b1b5a | Area, 55b1b5a | Cells, 91d9b34 | Area, 91d9b34 |
 |---|---|---|---|---|
-| msv_cmd, own logic | 521 | 69 | 521 | 69 |
+| msv_cmd, own logic | 521 | 69 | 521 | 68 |
 | msv_cmd_time | 5,144 | 627 | 5,144 | 627 |
-| msv_cmd_fetch | 24,025 | 3,075 | 24,065 | 3,071 |
-| msv_cmd_admit, without msv_cmd_calc | 42,147 | 4,908 | 42,147 | 4,908 |
-| msv_cmd_calc | 28,077 | 3,353 | 11,603 | 1,436 |
-| msv_cmd_jobs, without msv_cmd_exports | 43,329 | 6,579 | 43,753 | 6,609 |
-| msv_cmd_exports | 23,059 | 2,698 | 23,272 | 2,732 |
-| msv_cmd, whole | 166,302 | 21,308 | 150,505 | 19,452 |
+| msv_cmd_fetch | 24,065 | 3,071 | 24,204 | 3,082 |
+| msv_cmd_admit, without msv_cmd_calc | 42,985 | 5,014 | 41,730 | 4,896 |
+| msv_cmd_calc | 11,423 | 1,423 | 11,423 | 1,423 |
+| msv_cmd_jobs, without msv_cmd_exports | 42,780 | 6,572 | 43,627 | 6,584 |
+| msv_cmd_exports | 23,017 | 2,700 | 22,996 | 2,690 |
+| msv_cmd, whole | 149,935 | 19,476 | 149,645 | 19,370 |
 
-The job table (msv_cmd_jobs) is the largest sub-block, at 31 % of the area
-before, followed by admission at 23 % and the calculator at 16 %. Of the
-calculator's 3,353 µm², 780 were its 2,139 flops, 710 of them the schedule
-it hands to admission and the rest the descriptor fields and 40-bit
-offsets of its first four register stages. The rebuilt calculator keeps
-1,011 flops (369 µm²), the same 710 of the schedule among them.
-msv_cmd_fetch, msv_cmd_jobs and msv_cmd_exports did not change between the
-two commits and moved by up to 1.3 % between the runs. The worst path of the hierarchical run moved from
-the latency functions (`u_calc/desc_s1` to `lat_s2`, 627.5 ps at the slow
-corner) to the burst count of the U export (`u_calc/u_split_q` to
-`u_rounds_q`, 1,077.2 ps).
+Commit 91d9b34 changed msv_cmd_exports, msv_cmd_jobs, msv_cmd_fetch and
+the own logic of msv_cmd. msv_cmd_admit is the same RTL in both columns and
+still moved by 1,255 cells (2.9 %), so a difference of a few percent
+between two such runs is the mapping's and not the RTL's. The job table is
+the largest sub-block, at 34 % of the area, followed by admission at 25 %,
+fetch at 16 % and the export trackers at 14 %. The calculator's 1,011 flops
+(369 µm²) include the 710 of the schedule it hands to admission. The worst
+slow-corner path of the run lies in the calculator, from a descriptor field
+(`u_calc/desc_q[45]`) into that schedule (`calc_admit_sched[616]`), with
+1,095.5 ps.
+
+The three changed sub-blocks were also synthesized and timed alone,
+flattened, with `make synth UNIT=<block> SYN_STAGE=synth ABC_AREA=1` on
+both commits. msv_cmd_jobs holds msv_cmd_exports here. These runs have no
+port buffers, so the hold figures are those of an input port that drives a
+flop directly (`timebase` into the timebase history of the export trackers,
+and into the horizon register of fetch).
+
+| Block | Cells | Area | WC setup | WC hold | BC setup | BC hold | Target | Commit |
+|---|---|---|---|---|---|---|---|---|
+| msv_cmd_exports | 23,068 | 2,691 | 1577.1 | 12.6 | 2083.8 | 22.1 | `synth SYN_STAGE=synth ABC_AREA=1` | 55b1b5a |
+| msv_cmd_exports | 23,300 | 2,723 | 1635.3 | 12.6 | 2106.3 | 22.1 | `synth SYN_STAGE=synth ABC_AREA=1` | 91d9b34 |
+| msv_cmd_jobs | 61,135 | 8,538 | 1610.7 | 12.6 | 2163.1 | 22.1 | `synth SYN_STAGE=synth ABC_AREA=1` | 55b1b5a |
+| msv_cmd_jobs | 60,951 | 8,530 | 1592.0 | 12.6 | 2154.8 | 22.1 | `synth SYN_STAGE=synth ABC_AREA=1` | 91d9b34 |
+| msv_cmd_fetch | 23,656 | 3,030 | 1254.5 | 25.4 | 1846.6 | 26.7 | `synth SYN_STAGE=synth ABC_AREA=1` | 55b1b5a |
+| msv_cmd_fetch | 24,240 | 3,088 | 1236.9 | 25.4 | 1840.7 | 26.7 | `synth SYN_STAGE=synth ABC_AREA=1` | 91d9b34 |
+
+Every block meets 3 ns at both corners with at least 1,236 ps to spare. The
+worst slow-corner path is of the same kind on both commits. In
+msv_cmd_exports, and in msv_cmd_jobs, which holds it, the path runs from
+`time_now` through the reservation end check of a tracker into the
+write-back cycle of a slot (`wb_cycle_q`). In fetch it runs from the ring
+configuration (`regs_cmd_cfg`) to the output `fetch_admit_refilling[0]`.
+Flattened, the export trackers grew by 232 cells (1.0 %) with the tracking
+of a stale request, and the run with the hierarchy kept shows no growth
+beyond its spread. The fetch change removes one gate and one output, so its
+584 more cells are the mapping's variation.
 
 ### Units with kept blocks (older commits)
 
@@ -586,8 +596,8 @@ engine, lanes included, and msv_dc holds two engines.
 | msv_dc_engine | 5,149,689 | 546,332 | 112 | -346.2 | -20.0 | not run | not run | `synth-abstract ABSTRACTS=1` | 2144960 |
 | msv_dc_engine | 5,143,391 | 546,394 | 112 | -215.5 | -20.0 | 1468.7 | -20.0 | `synth-abstract ABSTRACTS=1` | 6600b51 |
 | msv_dc_engine | 5,086,975 | 541,553 | 112 | 202.1 | -20.0 | 1675.4 | -20.0 | `synth-abstract ABSTRACTS=1` | 29d35fd |
-| msv_dc_engine | 5,086,975 | 541,553 | 112 | 105.0 | 64.5 | 1646.2 | 25.7 | `synth-abstract ABSTRACTS=1` | b955d07 |
-| msv_dc | 10,219,346 | 1,089,835 | 224 | 1187.6 | 38.8 | 1985.1 | 30.8 | `synth-abstract ABSTRACTS=1` | b955d07 |
+| msv_dc_engine | 5,086,975 | 541,553 | 112 | 105.0 | 64.5 | 1646.2 | 25.7 | `synth-abstract ABSTRACTS=1` | 91d9b34 |
+| msv_dc | 10,219,346 | 1,089,835 | 224 | 1187.6 | 38.8 | 1985.1 | 30.8 | `synth-abstract ABSTRACTS=1` | 91d9b34 |
 
 At commit 2144960 the worst path started at the live flag of merge lane 7
 (`u_dcvec.g_lane[7].u_lane/lane_live`, 904 ps from the clock in the lane's
@@ -621,9 +631,9 @@ through the request select of solver lane 0 (917.8 ps) and ends in lane
 has 56,416 cells fewer than at commit 6600b51, which are the rho selects
 of its 32 solver lanes (1,763 cells each).
 
-With the port buffers of `hier.tcl` (commit b955d07, the same netlists and
-RTL) the engine keeps 105.0 ps at the slow corner and 1,646.2 ps at the
-fast one. Its worst path now starts at the rho output of merge lane 0
+With the port buffers of `hier.tcl` the engine keeps 105.0 ps at the slow
+corner and 1,646.2 ps at the fast one (`make synth-hier` at commit
+91d9b34). Its worst path now starts at the rho output of merge lane 0
 (`lane_rho[26]`, 858.8 ps from the clock), runs through the combinational
 arc of solver lane 0 to its operator request (352.2 ps) and ends in lane
 0's operator set, whose abstract needs 1,684.0 ps of setup. Every block
@@ -636,12 +646,11 @@ ps, section Constraints and timing). With the port buffers that path
 meets with 25.7 ps at the fast corner.
 
 msv_dc is timed over two instances of the engine abstract (`make
-synth-abstract UNIT=msv_dc ABSTRACTS=1 ABC_AREA=1`, commit bfefd18, whose
-D&C RTL is that of commit 29d35fd). Its own logic, the two T buffers, the
-hand-off to msv_back and the two-cycle read port, adds 45,396 cells and 6,729 µm² to the two
-engines. It met 3 ns with 1,213.5 ps to spare at the slow corner and
-1,983.6 ps at the fast one, and with the port buffers (commit b955d07, the
-same netlist) it meets it with 1,187.6 ps and 1,985.1 ps. The worst path at
+synth-abstract UNIT=msv_dc ABSTRACTS=1 ABC_AREA=1`). Its own logic, the two
+T buffers, the hand-off to msv_back and the two-cycle read port, adds 45,396
+cells and 6,729 µm² to the two engines. It meets 3 ns with 1,187.6 ps to
+spare at the slow corner and 1,985.1 ps at the fast one (`make synth-hier`
+at commit 91d9b34). The worst path at
 both corners runs from the `hh_dc_start` input through three gates into
 the `start` pin of engine 0, whose abstract needs 1,453 ps of setup
 there. The worst hold path runs from
@@ -658,24 +667,25 @@ netlist holds the reset synchronizer, the three export buffers and the
 wiring between the units. Every path between two units is timed there with
 the clock-to-output and setup times of their abstracts, and every port of
 msv_top has the maximum delay of 300 ps and the minimum of 30 ps of the
-constraints. The row of commit b955d07 reuses the netlist of msv_top
-synthesized at commit bfefd18 (`SYN_REUSE_NETLIST=1`, the same RTL), and
-each timing session took about 20 seconds. The row of commit 45d4a38
-synthesizes msv_top again, because the export buffers it holds have
-registered their write port since, over the same unit abstracts.
+constraints. The row of commit 91d9b34 is the last step of `make
+synth-hier` on that commit, which synthesized and timed every level again.
+The whole run took 107 minutes on the shared machine, including eight small
+runs of msv_cmd that took turns with it, and its largest Yosys step
+(msv_dc_engine over its lanes) peaked at 3.5 GB.
 
 | Design | Cells | Area | Macros | WC setup | WC hold | BC setup | BC hold | Target | Commit |
 |---|---|---|---|---|---|---|---|---|---|
 | msv_top | 18,041,314 | 2,104,146 | 648 | -2712.0 | 12.6 | 172.9 | 22.1 | `synth-abstract ABSTRACTS=1` | bfefd18 |
-| msv_top | 18,040,834 | 2,104,060 | 648 | 788.2 | 64.6 | 1916.0 | 33.1 | `synth-abstract ABSTRACTS=1` | b955d07 |
 | msv_top | 18,042,826 | 2,104,402 | 648 | 788.2 | 64.6 | 1916.0 | 25.1 | `synth-abstract ABSTRACTS=1` | 45d4a38 |
+| msv_top | 18,042,636 | 2,104,453 | 648 | 788.2 | 64.6 | 1931.0 | 25.1 | `synth-abstract ABSTRACTS=1` | 91d9b34 |
 
 The whole design meets 3 ns at both corners over abstracts with buffered
-ports, with 788.2 ps to spare at the slow corner and 1,916.0 ps at the fast
+ports, with 788.2 ps to spare at the slow corner and 1,931.0 ps at the fast
 one. The cells and area are those of the units' netlists before any
-buffering, and the 480 cells fewer are those of msv_cmd. The write
-registers of the export buffers add 1,992 cells and change no worst setup
-path, since the worst one is a read address.
+buffering. Against commit 45d4a38 the design has 190 cells fewer and 51 µm²
+more, which are the changes of msv_cmd, msv_back and msv_ubuild in the table
+of units. The fast corner gained 15 ps, because the timebase inputs of the
+msv_cmd abstract now need at most 759.8 ps of setup instead of 774.8 ps.
 
 Without the port buffers (commit bfefd18) it missed at the slow corner by
 2,712.0 ps on 43 endpoints, every one a bit of the reflector read data
@@ -693,9 +703,9 @@ address `hh_refl_wr_addr` from msv_hh into the 32 macros of msv_reflstore
 | Corner | Start | End | Logic at msv_top | Slack |
 |---|---|---|---|---|
 | WC setup | `u_dma`, out at `dma_xbuf_rd_beat[6]` after 2,161.8 ps | `raddr_in[6]` of a `fakeregfile_128x64` in `u_xbuf_gram`, 50 ps of setup | none, one net to 104 macro pins | 788.2 |
-| BC setup | input `timebase[42]` | `u_cmd/timebase[42]`, 774.8 ps of setup in the abstract | the input buffer | 1916.0 |
-| WC hold | input `timebase[0]` | `u_cmd/timebase[0]` | the input buffer | 64.6 |
-| BC hold | `u_reset_sync.sync_q[0]` | `u_reset_sync.sync_q[1]` | none | 33.1 |
+| BC setup | input `timebase[32]` | `u_cmd/timebase[32]`, 759.8 ps of setup in the abstract | the input buffer | 1931.0 |
+| WC hold | input `timebase[11]` | `u_cmd/timebase[11]` | the input buffer | 64.6 |
+| BC hold | `u_xbuf_sv.wr_valid_q` | `wen_in` of a `fakeregfile_128x64` in `u_xbuf_sv`, 50 ps of hold | an inverter, an AND and a buffer | 25.1 |
 
 The worst slow-corner path is a net of msv_top itself. The read beat from
 msv_dma drives the read address of the 104 macros of the three export
@@ -716,16 +726,16 @@ Without a `-buffer_name` that command stopped OpenROAD with a segmentation
 fault.
 
 The asynchronous path group, the recovery checks of the export buffers'
-flops from the reset synchronizer, has 2,895.6 ps at the slow corner.
+flops from the reset synchronizer, has 2,878.1 ps at the slow corner.
 
 The worst path of each level, at the slow corner, from the runs of the
-tables above (commit b955d07):
+tables above (commit 91d9b34):
 
 | Level | Run | Worst path | WC setup |
 |---|---|---|---|
 | Operators | msv_fp_cmac | input `in_a[55]` into a multiplier's first stage, 56 gates | 609.5 |
 | Blocks | msv_hh_scalar | the leading square root, step 2 into step 3, 55 gates | 826.4 |
-| Units | msv_cmd | `timebase[36]` to `cmd_regs_stat[34]`, 42 gates | 895.8 |
+| Units | msv_cmd | `timebase[38]` to `cmd_regs_stat[34]`, 41 gates | 942.2 |
 | Units over abstracts | msv_ubuild | read flag of lane 17's V RAM into lane 15's complex multiply-add, 11 gates | 448.4 |
 | Engine | msv_dc_engine | rho of merge lane 0 through solver lane 0's request into lane 0's operator set | 105.0 |
 | Engine pair | msv_dc | `hh_dc_start` into the `start` pin of engine 0, 3 gates | 1187.6 |
