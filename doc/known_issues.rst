@@ -121,11 +121,9 @@ Synthesis and layout
 
 * msv_top is timed over unit abstracts, not as one netlist. Every
   abstract has a buffer on each port, holds one setup and hold value per
-  input, and was written on the synthesized netlist without wires. The
-  abstracts were written at commit b955d07. msv_cmd was synthesized there,
-  and the other netlists were reused (``SYN_REUSE_NETLIST=1``) from
-  commits b183a18, bfefd18, 6600b51 and 29d35fd, whose RTL of those blocks
-  is the same as at commit b955d07.
+  input, and was written on the synthesized netlist without wires. Every
+  level was synthesized and its abstract written again by ``make
+  synth-hier`` on commit 91d9b34.
 * The pre-placement buffering at a parent leaves a net alone when a block
   pin drives it. The worst path of msv_top is such a net, the read beat
   from msv_dma to the read addresses of the 104 macros of the three export
@@ -145,17 +143,21 @@ Synthesis and layout
   there (+2,895.6 ps at the slow corner, commit b955d07).
 * A hold figure through an abstract is not a hold sign-off, because an
   abstract holds one delay per arc for setup and hold alike.
-* ``make pnr`` laid out 10 of the 35 blocks of its table (the eight FP
-  operators, msv_regs and msv_dma_pfq), each with every net routed, no
-  router violation and positive setup and hold slack at both corners.
+* ``make pnr`` laid out 11 of the 35 blocks of its table (the eight FP
+  operators, msv_regs, msv_dma_pfq and msv_cmd_exports), each with every
+  net routed, no router violation and positive setup and hold slack at
+  both corners.
   msv_reflstore and msv_xbuf stopped in clock tree synthesis on their first
   two attempts, and msv_ubuild_pack, msv_dc_outbank, msv_dma_wsched,
   msv_dma_rd and msv_dma_wr on their first, all on hold repair (above).
   The third attempts of msv_reflstore and msv_xbuf and the second of
   msv_dma_rd and msv_dma_wsched, with the port delays counted from a
   register clock pin, passed that repair, and each was stopped unfinished
-  in routing (synthesis README, section Results). The other 19,
-  among them every block of msv_cmd, msv_gram and msv_back, have not run.
+  in routing (synthesis README, section Results). msv_cmd_fetch was
+  stopped in detailed routing on its first attempt to free memory. The
+  other 16, among them msv_cmd_jobs (60,951 cells with msv_cmd_exports,
+  about 18 GB to route) and every block of msv_gram and msv_back, have not
+  run.
   The machine was shared with the rest of the work, and a 24,000-cell
   block (msv_fp_cmac) took about 100 minutes on two cores.
 * Gate level: the reset check from X (``make gate-unit UNIT=<unit>

@@ -857,8 +857,8 @@ core.
 | msv_dma_rd | default | | 0 | | 40 % | | | | | | | not finished, stopped in detailed routing (second attempt) |
 | msv_dma_wr | default | | 0 | | 40 % | | | | | | | fail, stopped in clock tree synthesis (first attempt) |
 | msv_cmd_time | default | | | | | | | | | | | not run |
-| msv_cmd_fetch | default | | | | | | | | | | | not run |
-| msv_cmd_exports | default | | | | | | | | | | | not run |
+| msv_cmd_fetch | default | | 0 | | 25 % | | | | | | | not finished, stopped in detailed routing (first attempt, commit 91d9b34) |
+| msv_cmd_exports | default | 21,953 | 0 | 2,820 | 9.4 % | +675.9 | +54.9 | +1649.4 | +22.1 | 0 | 0 | pass (commit 91d9b34) |
 | msv_cmd_calc | default | | | | | | | | | | | not run |
 | msv_cmd_jobs | default | | | | | | | | | | | not run |
 | msv_cmd_admit | default | | | | | | | | | | | not run |
@@ -901,8 +901,23 @@ run, so it has no figure. The second attempt of msv_dma_wsched, with the
 same constraints, found no hold violation after clock tree synthesis or
 after global routing, and was stopped in its first pass of detailed
 routing (1,717 violations at 70 %), unfinished.
-msv_dma_wr and the blocks of msv_cmd have not run with the new
-constraints.
+msv_dma_wr has not run with the new constraints.
+
+The blocks of msv_cmd carry the job table on their ports, 6,807 pins in
+msv_cmd_exports and 4,247 in msv_cmd_fetch, and at 40 % utilization the
+pin placer found too short a die perimeter (`PPL-0024`). `pnr.mk`
+therefore gives msv_cmd_exports 8 % and msv_cmd_fetch 25 %. msv_cmd_exports
+(RTL of commit 91d9b34) passed on its first attempt at 8 %, which the flow
+reports as 9.4 % of the core, in about 110 minutes on two cores shared with
+other work. Its detailed routing took five passes and held up to 15.8 GB,
+because of the large die. msv_cmd_fetch, on its first attempt at 25 %,
+passed clock tree synthesis and was stopped in the third pass of detailed
+routing (675 violations left after the second) to free its 9 GB, because
+the two routers together had filled the machine's memory. msv_cmd_jobs
+has 60,951 cells flattened with msv_cmd_exports (`make synth
+SYN_STAGE=synth`, commit 91d9b34), and a block of that size needs about
+18 GB and several hours of routing, so it has not run. msv_cmd_time,
+msv_cmd_calc and msv_cmd_admit have not run either.
 
 msv_reflstore and msv_xbuf stopped in clock tree synthesis on their first
 two attempts, and msv_ubuild_pack and msv_dc_outbank on their first. The
