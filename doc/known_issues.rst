@@ -159,9 +159,9 @@ Synthesis and layout
   The machine was shared with the rest of the work, and a 24,000-cell
   block (msv_fp_cmac) took about 100 minutes on two cores.
 * Gate level: the reset check from X (``make gate-unit UNIT=<unit>
-  GATE_TOP=0``) passes at K_MAX 8 on commit bd0472a on every unit and
-  block of ``GATE_UNITS``, with the payload outputs of
-  ``dv/gate/data_ports.txt`` excepted. msv_gram, msv_hh, msv_back,
+  GATE_TOP=0``) passes at K_MAX 8 on commit bd0472a (msv_cmd on commit
+  903f2d5) on every unit and block of ``GATE_UNITS``, with the payload
+  outputs of ``dv/gate/data_ports.txt`` excepted. msv_gram, msv_hh, msv_back,
   msv_ubuild and msv_dc_engine are checked as their own netlist over the
   netlists of their blocks, because they are too large to flatten. msv_dc
   around its two engines and the logic of msv_top itself (the export
@@ -170,8 +170,8 @@ Synthesis and layout
   payload port is never seen while its valid is high. Only the top-level
   runs do that.
 * Gate level, top-level test ``single`` (seed 1) with a K_MAX 8 netlist in
-  place of the RTL: it passes for msv_cmd, msv_dma, msv_chbuf,
-  msv_reflstore, msv_regs, msv_dc_lane_ops and msv_fp_add. The testbench
+  place of the RTL: it passes for msv_cmd (commit 903f2d5), msv_dma,
+  msv_chbuf, msv_reflstore, msv_regs, msv_dc_lane_ops and msv_fp_add. The testbench
   build fails for msv_dcsec_lane and msv_dcvec_lane, whose unpacked array
   ports become one vector each in the netlist, and for msv_fp_cmac, whose
   struct port loses the type that an assignment pattern in msv_hh_scalar

@@ -1051,14 +1051,15 @@ two units has not run again since.
 
 Results of `make gate-unit UNIT=<unit> GATE_TOP=0` on the RTL of commit
 bd0472a at K_MAX 8 (`rtl/builds/msv_k8.f`), and of `make gate-unit
-UNIT=<unit>` where the last column shows a test. Cells are those of the area
-script, macros included. For a unit over block netlists the figure is its
-own netlist plus every block instance at the cell count of its netlist.
+UNIT=<unit>` where the last column shows a test. The msv_cmd row is from
+both targets on commit 903f2d5. Cells are those of the area script, macros
+included. For a unit over block netlists the figure is its own netlist plus
+every block instance at the cell count of its netlist.
 
 | Unit | Cells | Reset check from X | K_MAX 8 top-level test `single`, seed 1 |
 |---|---|---|---|
 | msv_regs | 8,144 | pass | pass, 9174 passed, 0 failed |
-| msv_cmd | 127,327 | pass, data ports X: cmd_dma_exp_req, cmd_dma_pf_req, cmd_dma_rec_req, cmd_gram_job | pass, 9174 passed, 0 failed |
+| msv_cmd | 127,890 | pass, data ports X: cmd_dma_exp_req, cmd_dma_pf_req, cmd_dma_rec_req, cmd_gram_job | pass, 9174 passed, 0 failed |
 | msv_dma | 68,661 | pass, data ports X: dma_chbuf_wr_data, dma_chbuf_wr_part, dma_chbuf_wr_row, dma_cmd_desc_rsp, dma_cmd_exp_rsp, dma_cmd_pf_rsp, dma_cmd_rd_buserr, dma_cmd_rec_rsp, dma_cmd_wr_buserr, dma_xbuf_rd_bank, dma_xbuf_rd_beat, dma_xbuf_rd_kind | pass, 9174 passed, 0 failed |
 | msv_chbuf | 18,912 | pass, data ports X: chbuf_gram_rd_data, chbuf_ub_rd_data | pass, 9174 passed, 0 failed |
 | msv_reflstore | 362 | pass, data ports X: refl_back_rd_data | pass, 9174 passed, 0 failed |
@@ -1116,7 +1117,7 @@ drives its `in_b` port with a named assignment pattern (`'{re: ..., im:
 ...}`), which has no struct type to fill once the port is a plain 64-bit
 vector. A typed wrapper would cover that case too.
 
-A testbench build with the msv_cmd netlist took about 17 minutes on the
+A testbench build with the msv_cmd netlist took 13 to 17 minutes on the
 shared machine, and one with a smaller unit 3 to 9 minutes with the rest of
 the design in the compiler cache. The first build with the adder netlist
 inlined in every one of its instances ran out of memory, which is why the
