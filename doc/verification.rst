@@ -2580,6 +2580,18 @@ Time of a CI run
 ~~~~~~~~~~~~~~~~
 
 The last whole run of ``.ci/run`` was made on a fresh clone of commit
+903f2d5 with an empty HOME and a cold compiler cache, on all eight cores
+while a full-tier regression of two jobs ran beside it. It passed in 1,256 s
+(21 minutes) with 6,447 s of CPU (5,926 s user and 521 s system, from
+``time``). ``make test`` ran 114 entries (85 top-level runs, 55 of them on
+``k8macro``, and 29 unit and model tests) and all passed, with coverage,
+formal and mutants as below. Its steps took formal 170 s and 283 s of CPU,
+elab 408 s and 293 s, lint 274 s and 263 s, test 1,196 s and 4,724 s (1,982
+s in builds, 2,742 s in tests), coverage 2 s and 2 s, and mutants 1,256 s
+and 877 s. It was not repeated on two cores, and its 6,447 s of CPU are
+below the 7,441 s of the two-core run that follows.
+
+The last run on two cores was made on a fresh clone of commit
 0610281 with an empty HOME and a cold compiler cache, pinned to two cores
 (``taskset -c 0,1``) while the other six cores of this machine ran
 layout, regression and proof work. It passed in 3,770 s (63 minutes) and
@@ -2624,11 +2636,6 @@ for the 49 runs of ``k8macro``, 248 s on M_MAX 64 and 107 s on K_MAX 16.
 The budget for a CI machine of two cores is about 9,000 s of CPU and 90
 minutes, so the run is inside both, by 1,559 s and 27 minutes.
 
-The commits after 0610281 change ``make formal`` (the msv_cmd admission
-and fetch proofs by induction, which took 59 s of CPU against 186 s as
-bounded runs, measured alone) and reset two word enable registers, and
-the rest are documents. They were not run as a whole ``.ci/run`` on two
-cores.
 
 A run on all eight cores of a fresh clone of commit 77a976d (empty HOME,
 cold compiler cache) passed in 1,088 s (18 minutes) with 6,951 s of CPU

@@ -142,15 +142,17 @@ plain K_MAX 8 build runs in the `full` tier), against the C reference model,
 with every bound checker, random memory latency, backpressure, errors,
 resets and timebase jumps, four-ring streams, more jobs than job slots,
 stopped exports and drain allowances above 448. In the last run of
-`.ci/run` on two cores (fresh clone of commit 0610281, empty HOME,
-`taskset -c 0,1`, 3,770 s and 7,441 s of CPU) all 108 entries of `make
-test` passed: 11 top-level runs on the default build, 49 on K_MAX 8 with
-the RAM macro models, 9 on K_MAX 16, 5 each on M_MAX 32 and M_MAX 64, and
-29 unit and model tests. `make coverage` found every unit at 95% of its
-lines and branches or more (msv_cmd lowest, 95.6% of lines) and all 73
-cover points of the test plan hit. `make formal` passed 24 of 24 tasks,
-and `make mutants` killed 29 of its 30 deliberate test bugs, the last
-waived as equivalent (`doc/verification.rst`, section Time of a CI run).
+`.ci/run` (fresh clone of commit 903f2d5, empty HOME, eight cores shared
+with a regression of two jobs, 1,256 s and 6,447 s of CPU) all 114
+entries of `make test` passed: 11 top-level runs on the default build, 55
+on K_MAX 8 with the RAM macro models, 9 on K_MAX 16, 5 each on M_MAX 32
+and M_MAX 64, and 29 unit and model tests. `make coverage` found every
+unit at 95% of its lines and branches or more (msv_cmd lowest, 95.6% of
+lines) and all 73 cover points of the test plan hit. `make formal` passed
+24 of 24 tasks, and `make mutants` killed 29 of its 30 deliberate test
+bugs, the last waived as equivalent. The last run on two cores
+(`taskset -c 0,1`, commit 0610281) took 3,770 s and 7,441 s of CPU
+(`doc/verification.rst`, section Time of a CI run).
 
 The known issues, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
