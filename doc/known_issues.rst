@@ -243,12 +243,10 @@ Formal proofs
 
 Simulation
 
-* The full tier of the top-level regression last ran on commit c1a8524,
-  where all 364 lines passed on the eleven builds (verification plan,
-  section Full tier on commit c1a8524). The only RTL change since is the
-  reset of the write word enables of msv_back and msv_ubuild (commit
-  9ff5d35), after which the K_MAX 8 ``ci`` tier, the msv_back and U builder
-  unit tests and the ``ci`` tier of CI ran, not the full tier.
+* The full tier of the unit and top-level lists last ran on commit
+  aba498d, where all 40 unit entries and all 407 top-level lines on the
+  eleven builds passed (verification plan, section Full tier on commit
+  aba498d).
 * Line and branch coverage comes from the ``ci`` runs of ``k8macro`` and
   M_MAX 32. Code that only the K_MAX 16 build elaborates is therefore not
   in the figures. The default, K_MAX 16 and M_MAX 64 runs are not

@@ -471,6 +471,27 @@ half or on a right half that has the column. The same checkers run in the
 D&C unit test. ``TB_CHECKERS=none`` builds a library without any checker
 in ``build/tb/<build>_nocheckers``, for comparing simulation speed.
 
+The RAM wrapper checker (``msv_ram_chk``) is bound to every
+``msv_ram_1r1w`` and ``msv_ram_1p``. Besides known enables and addresses
+in range, it fails a read and a write of one address in the same cycle
+(``a_no_collision``). The flop model returns the old word then, but the
+fakeram and fakeregfile macros that take the arrays above
+``FLOP_MAX_BITS`` in synthesis leave that word undefined, so no result may
+depend on it. The Householder store checker and the D&C lane RAM checker
+hold their own RAMs to the same rule. The checker is compiled into the
+top-level library and into the unit tests of the RAM wrappers (``make
+fpu-test``), the channel stages, msv_dma, msv_hh, the D&C stage and
+msv_back.
+
+A failed assertion with ``$error`` stops the simulation at once, because
+Verilator's error limit (``+verilator+error+limit``) is one by default.
+The binary exits with status 1 before the testbench prints its closing
+line, so the run fails in every flow, by its exit status or by the missing
+``N passed, M failed`` line. ``make fpu-test`` checks this on the RAM
+checker. It runs ``tb_ram`` a second time with ``+COLLIDE``, which reads
+and writes address 5 of a small flop RAM in one cycle, and passes only if
+that run exits non-zero on ``a_no_collision``.
+
 The testbench turns assertions off at time zero and on again after the
 second clock edge under reset. A flop with an asynchronous reset that
 starts from a random value takes the reset only at an edge in simulation,
@@ -1912,6 +1933,211 @@ The cover-hole list that ``dv/regress.py`` prints from the default build's
 logs named ``writes_outstanding_over_32`` and ``export_place_wait``. Only
 ``place_wait`` hits them, and it runs on K_MAX 8 and 16, where both were
 hit.
+
+Full tier on commit aba498d
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both tiers of ``dv/regress.list`` and of the top-level list, 40 unit
+entries and 407 top-level lines on eleven builds, were run on commit
+aba498d with the command of ``make test-full`` limited to two jobs and
+7 GB (``python3 dv/regress.py --tier full --jobs 2 --memory 7``). The
+machine was shared with other work. The run was stopped once, after every
+build, every unit entry and 218 top-level lines, and started again on the
+lines that had not run (``--only`` with their names), first all but 39
+lines of the list's M_MAX 64 block and then those 39. The two runs that
+were in flight when it stopped ran again from the start. The ``fpu`` entry
+failed in the first pass because the Python module ``softfloatpy`` was not
+installed, and it passed in the second pass once it was. The first runs
+of ``dma-k8`` and ``back-k8`` were built without the RAM checker, so both
+ran again in the second pass, and the tables count that run. The
+testbenches were up to date in the later passes and were not built again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Lines
+     - Passed
+     - Failed
+     - Not run
+     - Build CPU
+     - Test CPU
+   * - default
+     - 70
+     - 70
+     - 0
+     - 0
+     - 363 s
+     - 4,097 s
+   * - ``defaultmacro``
+     - 3
+     - 3
+     - 0
+     - 0
+     - 375 s
+     - 261 s
+   * - K_MAX 8
+     - 79
+     - 79
+     - 0
+     - 0
+     - 192 s
+     - 426 s
+   * - ``k8macro``
+     - 49
+     - 49
+     - 0
+     - 0
+     - 199 s
+     - 172 s
+   * - K_MAX 16
+     - 70
+     - 70
+     - 0
+     - 0
+     - 244 s
+     - 1,135 s
+   * - ``k16macro``
+     - 3
+     - 3
+     - 0
+     - 0
+     - 258 s
+     - 62 s
+   * - M_MAX 32
+     - 62
+     - 62
+     - 0
+     - 0
+     - 396 s
+     - 3,802 s
+   * - ``m32macro``
+     - 3
+     - 3
+     - 0
+     - 0
+     - 363 s
+     - 226 s
+   * - M_MAX 64
+     - 62
+     - 62
+     - 0
+     - 0
+     - 390 s
+     - 3,468 s
+   * - ``m64macro``
+     - 3
+     - 3
+     - 0
+     - 0
+     - 351 s
+     - 244 s
+   * - ``k4``
+     - 3
+     - 3
+     - 0
+     - 0
+     - 172 s
+     - 8 s
+   * - all
+     - 407
+     - 407
+     - 0
+     - 0
+     - 3,303 s
+     - 13,901 s
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit entries
+     - Entries
+     - Passed
+     - Failed
+     - Not run
+     - CPU
+   * - RAM wrappers and FP operators (``fpu``)
+     - 1
+     - 1
+     - 0
+     - 0
+     - 45 s
+   * - Channel stages (``chan-*``)
+     - 3
+     - 3
+     - 0
+     - 0
+     - 306 s
+   * - msv_dma (``dma-*``)
+     - 4
+     - 4
+     - 0
+     - 0
+     - 513 s
+   * - msv_hh (``hh-*``)
+     - 3
+     - 3
+     - 0
+     - 0
+     - 197 s
+   * - Model and accuracy (``model-*``, ``accuracy``)
+     - 9
+     - 9
+     - 0
+     - 0
+     - 163 s
+   * - msv_cmd (``cmd``, ``cmd-sweep``)
+     - 2
+     - 2
+     - 0
+     - 0
+     - 344 s
+   * - msv_back (``back-*``)
+     - 3
+     - 3
+     - 0
+     - 0
+     - 148 s
+   * - D&C, default build (``dc-default-*``)
+     - 7
+     - 7
+     - 0
+     - 0
+     - 261 s
+   * - D&C, K_MAX 8 (``dc-k8-*``)
+     - 7
+     - 7
+     - 0
+     - 0
+     - 14 s
+   * - D&C reference (``dc-ref``)
+     - 1
+     - 1
+     - 0
+     - 0
+     - 1 s
+   * - all
+     - 40
+     - 40
+     - 0
+     - 0
+     - 1,992 s
+
+No entry and no line failed, so ``dv/known_failures.txt`` stays empty. No
+assertion failed in any simulation log under ``build/`` other than the
+intended one of the ``+COLLIDE`` run of ``tb_ram``, so ``a_no_collision``
+found no collision on any build, with the flop RAMs or the macro models.
+The three passes took 6,929 s, 1,106 s and 1,468 s of wall clock (9,503 s
+in all, the first with every build) and 19,857 s of CPU, as
+``dv/regress.py`` counts it per entry (user and system time of every
+process of the entry). Of that, 3,964 s went to the builds (661 s to the
+model library and the D&C unit-test builds), 13,901 s to the top-level
+runs and 1,992 s to the unit entries. The CPU of the two stopped runs and
+of the first runs of ``fpu``, ``dma-k8`` and ``back-k8`` is not counted.
+The builds took most of their objects from the shared compiler cache.
+The cover-hole list that the second pass printed from the default
+build's logs named ``writes_outstanding_over_32`` and
+``export_place_wait``, as on commit c1a8524.
 
 Coverage
 ~~~~~~~~
