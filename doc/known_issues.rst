@@ -110,9 +110,10 @@ were run afterwards with the same testbench binary, seeds and plusargs
 through ``dv/tb/run_test.sh``, as the target runs them, six at a time.
 ``dv/tb/latency_summary.sh`` over all sixteen parts then passed both
 shapes: 2,200 of 2,200 jobs each, every one at its table latency
-(spread 0). The only RTL change since c1a8524 is the reset of two word
-enable registers, which moves no cycle, and the count was not repeated on
-it.
+(spread 0). The RTL changes since c1a8524 are the reset of two word
+enable registers and the msv_cmd export hand-over and bus error
+interrupt. They change no stage schedule, the top-level ``latency`` test
+gives the same cycles on them, and the full count was not repeated.
 
 Not built or not run
 --------------------
