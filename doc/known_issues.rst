@@ -256,9 +256,9 @@ Simulation
   eleven builds passed (verification plan, section Full tier on commit
   aba498d). The three ``place_takeover`` and three ``buserr_irq`` tests
   joined the list after that run. Their ``full`` lines on K_MAX 8 and 16
-  passed when they were run alone on the same RTL, seed 1 on K_MAX 16
-  for the ``place_takeover`` tests and seeds 1 to 6 for the
-  ``buserr_irq`` tests.
+  passed when they were run alone on the same RTL, with seed 1 for the
+  ``place_takeover`` tests and seeds 1 to 6 for the ``buserr_irq``
+  tests.
 * Line and branch coverage comes from the ``ci`` runs of ``k8macro`` and
   M_MAX 32. Code that only the K_MAX 16 build elaborates is therefore not
   in the figures. The default, K_MAX 16 and M_MAX 64 runs are not
