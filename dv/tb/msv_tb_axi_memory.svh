@@ -202,6 +202,11 @@ class msv_tb_axi_memory;
   endfunction
 
   // Bytes of [addr, addr + size) that the block wrote
+  // Timebase the block saw in a cycle of this model, with log_timebase set
+  function longint unsigned timebase_at(longint unsigned at_cycle);
+    return timebase_log[at_cycle-1];
+  endfunction
+
   function int count_written(longint unsigned addr, longint unsigned size);
     int count = 0;
     for (longint unsigned a = addr; a < addr + size; a++) begin

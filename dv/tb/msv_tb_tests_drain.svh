@@ -587,11 +587,6 @@ class msv_tb_test_overrun_jump extends msv_tb_test;
     env.memory.log_timebase = 1;
   endtask
 
-  // Timebase the block saw in a cycle of the memory model
-  function longint unsigned timebase_at(longint unsigned cycle);
-    return env.memory.timebase_log[cycle-1];
-  endfunction
-
   function longint unsigned cycle_of(longint unsigned timebase_value);
     foreach (env.memory.timebase_log[i]) begin
       if (env.memory.timebase_log[i] == timebase_value) return longint'(i) + 1;
@@ -668,17 +663,17 @@ class msv_tb_test_overrun_jump extends msv_tb_test;
       msv_tb_report::note($sformatf(
                           "%s bank %0d: %0d of %0d bursts answered, the last in cycle %0d, F in cycle %0d (timebase %0d), %0s, ends at timebase %0d",
                           name, bank, responses, msv_tb_schedule::export_bursts(job, bank),
-                          last_cycle, end_reservation, timebase_at(end_reservation),
-                          stopped[bank] ? "stopped" : "complete", timebase_at(end_cycle)));
+                          last_cycle, end_reservation, env.memory.timebase_at(end_reservation),
+                          stopped[bank] ? "stopped" : "complete", env.memory.timebase_at(end_cycle)));
       if (end_cycle > latest) latest = end_cycle;
     end
     if (latest == 0) latest = finish_cycle;
-    msv_tb_report::check(job.record[2] == timebase_at(finish_cycle), $sformatf(
+    msv_tb_report::check(job.record[2] == env.memory.timebase_at(finish_cycle), $sformatf(
                          "%s %s: finish_time %0d, expected %0d", name, job.describe(),
-                         job.record[2], timebase_at(finish_cycle)));
-    msv_tb_report::check(job.record[3] == timebase_at(latest), $sformatf(
+                         job.record[2], env.memory.timebase_at(finish_cycle)));
+    msv_tb_report::check(job.record[3] == env.memory.timebase_at(latest), $sformatf(
                          "%s %s: wb_time %0d, expected %0d, the timebase in cycle %0d", name,
-                         job.describe(), job.record[3], timebase_at(latest), latest));
+                         job.describe(), job.record[3], env.memory.timebase_at(latest), latest));
     msv_tb_report::check(job.flags[FLAG_WRITE_OVERRUN] == overrun &&
                          job.flags[FLAG_TIMEBASE_JUMP], $sformatf(
                          "%s %s: flags %04b, expected WRITE_OVERRUN %0d and TIMEBASE_JUMP", name,

@@ -514,10 +514,6 @@ class msv_tb_takeover_test extends msv_tb_ctrl_test;
     env.memory.log_writes = 1;
   endtask
 
-  function longint unsigned timebase_at(longint unsigned cycle);
-    return env.memory.timebase_log[cycle-1];
-  endfunction
-
   // Every byte of the job's exports with its value, by the model, before the record frees it
   function void expect_bytes(msv_tb_job job, int index);
     longint unsigned addrs[$];
@@ -598,10 +594,10 @@ class msv_tb_takeover_test extends msv_tb_ctrl_test;
       export_id = export_of_address(burst.addr);
       if (export_id < 0 || !bursts.exists(export_id)) continue;
       answered[export_id]++;
-      if (timebase_at(burst.b_cycle) > last_response[export_id])
-        last_response[export_id] = timebase_at(burst.b_cycle);
-      if (timebase_at(burst.last_beat_cycle) > last_beat[export_id])
-        last_beat[export_id] = timebase_at(burst.last_beat_cycle);
+      if (env.memory.timebase_at(burst.b_cycle) > last_response[export_id])
+        last_response[export_id] = env.memory.timebase_at(burst.b_cycle);
+      if (env.memory.timebase_at(burst.last_beat_cycle) > last_beat[export_id])
+        last_beat[export_id] = env.memory.timebase_at(burst.last_beat_cycle);
     end
 
     unsent = 0;
