@@ -800,9 +800,15 @@ Release
   The job starts stage 1 in the cycle in which the timebase equals R,
   unless H has not fully landed (LATE_INPUT) or a read of H returned an
   error (INPUT_BUS_ERROR). H has landed when its last read beat is taken
-  no later than the cycle in which the timebase equals R − 4. A job that
-  does not start has its unissued rows cancelled, and it retires only
-  after every issued read has returned.
+  no later than the cycle in which the timebase equals R − 4. A job whose
+  H has not landed then gets LATE_INPUT, also when a read of H has failed,
+  and a job whose H has landed with a failed read gets INPUT_BUS_ERROR.
+  For example, with K = 4 (one beat a row) and rows returned in order one
+  a cycle, a job with M = 8 whose row 0 fails at R − 10 takes its last
+  beat at R − 3 and gets LATE_INPUT, and the same job with M = 4 takes it
+  at R − 7 and gets INPUT_BUS_ERROR. A job that does not start has its
+  unissued rows cancelled, and it retires only after every issued read
+  has returned.
 
 Retire
   A job that ran retires when stage 5 has finished it and every requested
@@ -1185,7 +1191,7 @@ No error stalls the compute pipeline or changes a job's latency.
    * - H not landed in time for the release (see Release)
      - release
      - Not run, outcome LATE_INPUT (3), counted as a release conflict
-   * - Read error on H
+   * - Read error on H, H landed in time (see Release)
      - prefetch
      - Not run, outcome INPUT_BUS_ERROR (4)
    * - Timebase discontinuity before the job started
@@ -1287,8 +1293,6 @@ Further rules
   counts with its end, the later of F and the write response of its last
   granted burst, so a stop at or before deadline_time avoids
   DEADLINE_MISS only when that response is also in time.
-* LATE_INPUT takes precedence over a read error that arrives after the
-  release cycle.
 
 Concurrent events
 -----------------
