@@ -144,21 +144,22 @@ Synthesis and layout
   there (+2,895.6 ps at the slow corner, commit b955d07).
 * A hold figure through an abstract is not a hold sign-off, because an
   abstract holds one delay per arc for setup and hold alike.
-* ``make pnr`` laid out 11 of the 35 blocks of its table (the eight FP
-  operators, msv_regs, msv_dma_pfq and msv_cmd_exports), each with every
-  net routed, no router violation and positive setup and hold slack at
-  both corners.
+* ``make pnr`` laid out 21 of the 35 blocks of its table (the eight FP
+  operators, msv_regs, the four blocks of msv_dma, msv_cmd_time,
+  msv_cmd_fetch, msv_cmd_exports, msv_cmd_calc, msv_gram_lane,
+  msv_dcsec_lane, msv_dc_seq and msv_back_sigma), each with every net
+  routed, no router violation and positive setup and hold slack at both
+  corners.
   msv_reflstore and msv_xbuf stopped in clock tree synthesis on their first
-  two attempts, and msv_ubuild_pack, msv_dc_outbank, msv_dma_wsched,
-  msv_dma_rd and msv_dma_wr on their first, all on hold repair (above).
-  The third attempts of msv_reflstore and msv_xbuf and the second of
-  msv_dma_rd and msv_dma_wsched, with the port delays counted from a
-  register clock pin, passed that repair, and each was stopped unfinished
-  in routing (synthesis README, section Results). msv_cmd_fetch was
-  stopped in detailed routing on its first attempt to free memory. The
-  other 16, among them msv_cmd_jobs (60,951 cells with msv_cmd_exports,
-  about 18 GB to route) and every block of msv_gram and msv_back, have not
-  run.
+  two attempts, and msv_ubuild_pack and msv_dc_outbank on their first, all
+  on hold repair (above). The third attempts of msv_reflstore and msv_xbuf,
+  with the port delays counted from a register clock pin, passed that
+  repair, and each was stopped unfinished in routing (synthesis README,
+  section Results). msv_ubuild_tree (117,869 instances) was stopped in
+  global routing on its first attempt. The other 9, msv_cmd_jobs (60,951
+  cells with msv_cmd_exports, about 18 GB to route), msv_cmd_admit and
+  the K_MAX 8 blocks of msv_hh, msv_back and msv_dcvec except
+  msv_back_sigma, have not run.
   The machine was shared with the rest of the work, and a 24,000-cell
   block (msv_fp_cmac) took about 100 minutes on two cores.
 * Gate level: the reset check from X (``make gate-unit UNIT=<unit>

@@ -24,9 +24,10 @@ PNR_UTIL_msv_dc_outbank = 15
 PNR_UTIL_msv_ubuild_pack = 20
 PNR_UTIL_msv_dcvec_lane = 20
 # The blocks of msv_cmd carry the job table as port arrays, thousands of pins, and the pin placer
-# needs a die perimeter of two tracks a pin (PPL-0024 at 40 %)
+# needs a die perimeter of two tracks a pin (PPL-0024 at 40 %). A secular lane has 4,300 pins.
 PNR_UTIL_msv_cmd_exports = 8
 PNR_UTIL_msv_cmd_fetch = 25
+PNR_UTIL_msv_dcsec_lane = 24
 CORE_UTILIZATION ?= $(or $(PNR_UTIL_$(UNIT)),40)
 
 # Blocks whose clock tree is built without dummy loads. CTS puts a dummy load beside the clock

@@ -128,7 +128,7 @@ target that measured it. Cycles are 3 ns on the reference flow.
 | D&C lane slice (solver lane, merge lane, operator set) | positive setup slack | +62.5 ps at the slow corner, +1,431.7 ps at the fast corner | `make synth-join UNIT=msv_dc_slice` |
 | D&C engine over its lane abstracts | positive setup slack | +105.0 ps at the slow corner, +1,646.2 ps at the fast corner, with buffered ports (commit 91d9b34) | `make synth-abstract UNIT=msv_dc_engine ABSTRACTS=1 ABC_AREA=1`, a step of `make synth-hier` |
 | Whole design | synthesized and timed | timed through msv_top over its unit abstracts with buffered ports, +788.2 ps setup and +64.6 ps hold at the slow corner, +1,931.0 ps and +25.1 ps at the fast corner, 18,042,636 cells, 2,104,453 µm² and 648 macros (commit 91d9b34). The worst path is an unbuffered 520 fF net of msv_top, whose delay is extrapolated from the msv_dma abstract | `make synth-hier`, whose last step is `make synth-abstract UNIT=msv_top ABSTRACTS=1 ABC_AREA=1`, section Whole design of `syn/README.md` |
-| Layout at 3 ns, both corners | every net routed, no router violation, no negative setup or hold slack | 11 of the 35 blocks of the layout table laid out clean (the eight FP operators, msv_regs, msv_dma_pfq and msv_cmd_exports, the last at commit 91d9b34 with +675.9 ps of slow-corner setup): worst slow-corner setup +376.2 ps (msv_fp_div), worst hold +3.4 ps (msv_fp_f2i16); msv_reflstore and msv_xbuf missed hold after clock tree synthesis in their first two attempts (-406.4 ps and -300.8 ps left at the repair's buffer limit), and with the port delays counted from a register clock pin their third attempts and the second of msv_dma_rd passed that repair but were stopped in routing; msv_dma_wsched, msv_dma_wr, msv_ubuild_pack and msv_dc_outbank stopped in their first, msv_cmd_fetch was stopped in detailed routing on its first to free memory; the other 16, among them msv_cmd_jobs, not run yet | `make pnr`, table in `syn/README.md` |
+| Layout at 3 ns, both corners | every net routed, no router violation, no negative setup or hold slack | 21 of the 35 blocks of the layout table laid out clean (the eight FP operators, msv_regs, the four blocks of msv_dma, msv_cmd_time, msv_cmd_fetch, msv_cmd_exports, msv_cmd_calc, msv_gram_lane, msv_dcsec_lane, msv_dc_seq and msv_back_sigma): worst slow-corner setup +355.4 ps (msv_back_sigma), worst hold +3.4 ps (msv_fp_f2i16); msv_reflstore and msv_xbuf missed hold after clock tree synthesis in their first two attempts (-406.4 ps and -300.8 ps left at the repair's buffer limit), and with the port delays counted from a register clock pin their third attempts passed that repair but were stopped in routing; msv_ubuild_pack and msv_dc_outbank stopped in their first, msv_ubuild_tree was stopped in global routing on its first; the other 9, among them msv_cmd_jobs, not run yet | `make pnr`, table in `syn/README.md` |
 | Gate-level reset from X | every control output known | every unit and block netlist of `make gate` at K_MAX 8 passes on commit bd0472a (msv_cmd on 903f2d5): msv_regs, msv_cmd, msv_dma, msv_chbuf, msv_reflstore, the three D&C lane blocks and the eight FP operators flattened, msv_gram, msv_hh, msv_back, msv_ubuild and msv_dc_engine over the netlists of their blocks, payload outputs with a valid or start of their own excepted as listed in `dv/gate/data_ports.txt`; msv_dc around its engines and msv_top's own logic not checked; the netlists of msv_cmd, msv_dma, msv_chbuf, msv_reflstore, msv_regs, msv_dc_lane_ops and msv_fp_add also pass `single` (seed 1) in place of their RTL, msv_dcsec_lane, msv_dcvec_lane and msv_fp_cmac do not build in the testbench, and the other units have not run it | `make gate-unit UNIT=<unit> [GATE_TOP=0]`, table in `syn/README.md` |
 | FP operators per D&C lane | one of a kind for each busy in the same cycle | 11 (18 before the sharing), 704 over both engines | counted from the RTL of `msv_dc_lane_ops` |
 

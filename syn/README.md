@@ -853,23 +853,23 @@ core.
 | msv_regs | default | 10,122 | 0 | 1,186 | 49.1 % | +1418.9 | +38.8 | +1924.6 | +20.2 | 0 | 0 | pass |
 | msv_xbuf | default | | 64 | | 20 % | | | | | | | not finished, stopped in global routing (commit a67b755) |
 | msv_dma_pfq | default | 7,152 | 0 | 983 | 44.0 % | +1501.4 | +28.5 | +2137.5 | +18.8 | 0 | 0 | pass (commit bd0472a) |
-| msv_dma_wsched | default | | 0 | | 40 % | | | | | | | not finished, stopped in detailed routing (second attempt) |
-| msv_dma_rd | default | | 0 | | 40 % | | | | | | | not finished, stopped in detailed routing (second attempt) |
-| msv_dma_wr | default | | 0 | | 40 % | | | | | | | fail, stopped in clock tree synthesis (first attempt) |
-| msv_cmd_time | default | | | | | | | | | | | not run |
-| msv_cmd_fetch | default | | 0 | | 25 % | | | | | | | not finished, stopped in detailed routing (first attempt, commit 91d9b34) |
+| msv_dma_wsched | default | 18,572 | 0 | 2,578 | 41.9 % | +802.4 | +19.0 | +1646.8 | +24.9 | 0 | 0 | pass (commit 0d2311d, third attempt) |
+| msv_dma_rd | default | 17,324 | 0 | 2,616 | 43.1 % | +1725.0 | +28.3 | +2190.4 | +27.4 | 0 | 0 | pass (commit 0d2311d, third attempt) |
+| msv_dma_wr | default | 27,711 | 0 | 3,899 | 41.9 % | +1674.8 | +30.6 | +2274.0 | +27.4 | 0 | 0 | pass (commit 0d2311d, second attempt) |
+| msv_cmd_time | default | 4,173 | 0 | 527 | 45.4 % | +1237.2 | +14.5 | +2004.2 | +21.0 | 0 | 0 | pass (commit 0d2311d) |
+| msv_cmd_fetch | default | 25,029 | 0 | 3,300 | 28.3 % | +700.0 | +26.4 | +1708.4 | +25.9 | 0 | 0 | pass (commit 0d2311d, second attempt) |
 | msv_cmd_exports | default | 21,953 | 0 | 2,820 | 9.4 % | +675.9 | +54.9 | +1649.4 | +22.1 | 0 | 0 | pass (commit 91d9b34) |
-| msv_cmd_calc | default | | | | | | | | | | | not run |
+| msv_cmd_calc | default | 11,096 | 0 | 1,454 | 42.3 % | +790.8 | +35.4 | +1997.0 | +26.9 | 0 | 0 | pass (commit 0d2311d) |
 | msv_cmd_jobs | default | | | | | | | | | | | not run |
 | msv_cmd_admit | default | | | | | | | | | | | not run |
-| msv_gram_lane | default | | | | | | | | | | | not run |
-| msv_dcsec_lane | default | | | | | | | | | | | not run |
-| msv_dc_seq | default | | | | | | | | | | | not run |
+| msv_gram_lane | default | 13,730 | 0 | 1,537 | 41.9 % | +1235.3 | +77.8 | +2123.3 | +50.3 | 0 | 0 | pass (commit 0d2311d) |
+| msv_dcsec_lane | default | 27,030 | 0 | 2,803 | 26.5 % | +924.4 | +53.4 | +1635.3 | +24.6 | 0 | 0 | pass (commit 0d2311d, second attempt) |
+| msv_dc_seq | default | 734 | 0 | 85 | 46.1 % | +1804.9 | +42.7 | +2226.9 | +33.6 | 0 | 0 | pass (commit 0d2311d) |
 | msv_dc_outbank | default | | 16 | | 15 % | | | | | | | fail, stopped in clock tree synthesis |
-| msv_ubuild_tree | default | | | | | | | | | | | not run |
+| msv_ubuild_tree | default | | 0 | | 40 % | | | | | | | not finished, stopped in global routing (first attempt, commit 0d2311d) |
 | msv_ubuild_pack | default | | 16 | | 20 % | | | | | | | fail, stopped in clock tree synthesis |
 | msv_fp_lane_tree | k8 | | | | | | | | | | | not run |
-| msv_back_sigma | k8 | | | | | | | | | | | not run |
+| msv_back_sigma | k8 | 21,831 | 0 | 2,950 | 40.7 % | +355.4 | +46.4 | +1673.5 | +24.2 | 0 | 0 | pass (commit 0d2311d) |
 | msv_back_store | k8 | | | | | | | | | | | not run |
 | msv_back_sort | k8 | | | | | | | | | | | not run |
 | msv_hh_scalar | k8 | | | | | | | | | | | not run |
@@ -900,8 +900,12 @@ minutes on the loaded machine when it was stopped to free memory for a CI
 run, so it has no figure. The second attempt of msv_dma_wsched, with the
 same constraints, found no hold violation after clock tree synthesis or
 after global routing, and was stopped in its first pass of detailed
-routing (1,717 violations at 70 %), unfinished.
-msv_dma_wr has not run with the new constraints.
+routing (1,717 violations at 70 %), unfinished. Their third attempts, on
+the RTL of commit 0d2311d with the same constraints, both passed on three
+cores beside other work: msv_dma_rd in about 38 minutes with 6.3 GB at
+most, msv_dma_wsched in about 32 minutes with 6.7 GB. The second attempt
+of msv_dma_wr, the first with these constraints, passed in about 41
+minutes with 9.3 GB.
 
 The blocks of msv_cmd carry the job table on their ports, 6,807 pins in
 msv_cmd_exports and 4,247 in msv_cmd_fetch, and at 40 % utilization the
@@ -913,11 +917,27 @@ other work. Its detailed routing took five passes and held up to 15.8 GB,
 because of the large die. msv_cmd_fetch, on its first attempt at 25 %,
 passed clock tree synthesis and was stopped in the third pass of detailed
 routing (675 violations left after the second) to free its 9 GB, because
-the two routers together had filled the machine's memory. msv_cmd_jobs
+the two routers together had filled the machine's memory. Its second
+attempt, on the RTL of commit 0d2311d (the same msv_cmd_fetch), passed in
+about 51 minutes on three cores with 9.9 GB at most, at 28.3 % of the
+core. msv_cmd_jobs
 has 60,951 cells flattened with msv_cmd_exports (`make synth
 SYN_STAGE=synth`, commit 91d9b34), and a block of that size needs about
-18 GB and several hours of routing, so it has not run. msv_cmd_time,
-msv_cmd_calc and msv_cmd_admit have not run either.
+18 GB and several hours of routing, so it has not run. msv_cmd_time and
+msv_cmd_calc (commit 0d2311d) passed at 40 % on their first attempts, in
+about 8 and 15 minutes on three cores with 2.3 and 4.3 GB at most.
+msv_cmd_admit has not run.
+
+msv_gram_lane, msv_dc_seq and msv_back_sigma (K_MAX 8) passed at 40 % on
+their first attempts (commit 0d2311d), in about 18, 4 and 35 minutes on
+three cores. msv_back_sigma has the least slow-corner setup slack of the
+table, +355.4 ps. The first attempt of msv_dcsec_lane stopped in pin
+placement (`PPL-0024`, 4,300 pins on a 327 µm perimeter), so `pnr.mk`
+gives it 24 %. Its second attempt routed in 43 minutes with 10.2 GB at
+most. Its run was then interrupted, and its last two stages were run again
+from the routed database. msv_ubuild_tree has 117,869 instances after
+placement, and its first attempt was stopped in global routing because
+its routing would not have ended in the time available.
 
 msv_reflstore and msv_xbuf stopped in clock tree synthesis on their first
 two attempts, and msv_ubuild_pack and msv_dc_outbank on their first. The
