@@ -158,8 +158,8 @@ Synthesis and layout
   section Results). msv_ubuild_tree (117,869 instances) was stopped in
   global routing on its first attempt. The other 9, msv_cmd_jobs (60,951
   cells with msv_cmd_exports, about 18 GB to route), msv_cmd_admit and
-  the K_MAX 8 blocks of msv_hh, msv_back and msv_dcvec except
-  msv_back_sigma, have not run.
+  the K_MAX 8 blocks msv_fp_lane_tree, msv_back_store, msv_back_sort,
+  msv_hh_scalar, msv_chbuf, msv_hh_store and msv_dcvec_lane, have not run.
   The machine was shared with the rest of the work, and a 24,000-cell
   block (msv_fp_cmac) took about 100 minutes on two cores.
 * Gate level: the reset check from X (``make gate-unit UNIT=<unit>
